@@ -158,4 +158,278 @@ module rsd_axi #(
   output wire axi_decerr;  // one-clock pulse per decode error
   output wire [RSD_AXI_ADDR_W-1:0] axi_decerr_addr;
 
+  localparam integer CMD_W = AXI_ID_W + RSD_AXI_ADDR_W + RSD_AXI_LEN_W + RSD_AXI_SIZE_W
+      + RSD_AXI_BURST_W;
+  localparam integer RD_COUNT_W = $clog2(RSD_MAX_READS) + 1;
+  localparam integer WR_COUNT_W = $clog2(RSD_MAX_WRITES) + 1;
+  localparam integer NUM_ENTRIES = RSD_NUM_PC * QUEUE_DEPTH + 4;
+  localparam integer INDEX_W = $clog2(NUM_ENTRIES);
+
+  // Exclusive accesses get OKAY and a W burst ends on its AWLEN count, so the lock bits and
+  // WLAST are not used. The bound checker compares WLAST with the count.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_inputs;
+  assign unused_inputs = s_axi_awlock ^ s_axi_arlock ^ s_axi_wlast;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // OUTSTANDING LIMITS
+  reg [RD_COUNT_W-1:0] reads_q;  // AR handshake to last R beat
+  reg [WR_COUNT_W-1:0] writes_q;  // AW handshake to B
+  reg arready_q;
+  reg awready_q;
+
+  wire ar_accept;
+  wire aw_accept;
+  wire r_last_beat;
+  wire b_beat;
+  wire [RD_COUNT_W-1:0] reads_next;
+  wire [WR_COUNT_W-1:0] writes_next;
+
+  assign s_axi_arready = arready_q && init_ready;
+  assign s_axi_awready = awready_q && init_ready;
+  assign ar_accept = s_axi_arvalid && s_axi_arready;
+  assign aw_accept = s_axi_awvalid && s_axi_awready;
+  assign r_last_beat = s_axi_rvalid && s_axi_rready && s_axi_rlast;
+  assign b_beat = s_axi_bvalid && s_axi_bready;
+  assign reads_next = reads_q + {{(RD_COUNT_W - 1) {1'b0}}, ar_accept}
+      - {{(RD_COUNT_W - 1) {1'b0}}, r_last_beat};
+  assign writes_next = writes_q + {{(WR_COUNT_W - 1) {1'b0}}, aw_accept}
+      - {{(WR_COUNT_W - 1) {1'b0}}, b_beat};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_q   <= {RD_COUNT_W{1'b0}};
+      writes_q  <= {WR_COUNT_W{1'b0}};
+      arready_q <= 1'b0;
+      awready_q <= 1'b0;
+    end else begin
+      reads_q   <= reads_next;
+      writes_q  <= writes_next;
+      arready_q <= (reads_next < RSD_MAX_READS[RD_COUNT_W-1:0]);
+      awready_q <= (writes_next < RSD_MAX_WRITES[WR_COUNT_W-1:0]);
+    end
+  end
+
+  // REQUEST QUEUES
+  wire ar_valid;
+  wire ar_ready;
+  wire [CMD_W-1:0] ar_cmd;
+  wire aw_valid;
+  wire aw_ready;
+  wire [CMD_W-1:0] aw_cmd;
+
+  rsd_axi_fifo #(
+      .DEPTH(RSD_MAX_READS),
+      .WIDTH(CMD_W)
+  ) u_ar_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(ar_accept),
+      .push_data({s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst}),
+      .pop_valid(ar_valid),
+      .pop_ready(ar_ready),
+      .pop_data(ar_cmd)
+  );
+
+  rsd_axi_fifo #(
+      .DEPTH(RSD_MAX_WRITES),
+      .WIDTH(CMD_W)
+  ) u_aw_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(aw_accept),
+      .push_data({s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst}),
+      .pop_valid(aw_valid),
+      .pop_ready(aw_ready),
+      .pop_data(aw_cmd)
+  );
+
+  // READ SPLIT
+  wire err_slot_free;
+  wire rd_report_busy;
+  wire rd_report_valid;
+  wire [RSD_AXI_ADDR_W-1:0] rd_report_addr;
+  wire link_valid;
+  wire link_pc;
+  wire link_err;
+  wire [AXI_ID_W-1:0] link_id;
+  wire [RSD_AXI_LEN_W-1:0] link_beats_m1;
+  wire link_last;
+
+  rsd_axi_rsplit #(
+      .NUM_BANKS(NUM_BANKS),
+      .AXI_ID_W (AXI_ID_W),
+      .ROW_W    (ROW_W)
+  ) u_rsplit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_valid(ar_valid),
+      .cmd_ready(ar_ready),
+      .cmd_id(ar_cmd[CMD_W-1-:AXI_ID_W]),
+      .cmd_addr(ar_cmd[CMD_W-AXI_ID_W-1-:RSD_AXI_ADDR_W]),
+      .cmd_len(ar_cmd[RSD_AXI_SIZE_W+RSD_AXI_BURST_W+:RSD_AXI_LEN_W]),
+      .cmd_size(ar_cmd[RSD_AXI_BURST_W+:RSD_AXI_SIZE_W]),
+      .cmd_burst(ar_cmd[0+:RSD_AXI_BURST_W]),
+      .cfg_mask_pc(cfg_mask_pc),
+      .cfg_mask_bg0(cfg_mask_bg0),
+      .cfg_mask_bg1(cfg_mask_bg1),
+      .cfg_mask_ba0(cfg_mask_ba0),
+      .cfg_mask_ba1(cfg_mask_ba1),
+      .axi_rd_valid(axi_rd_valid),
+      .axi_rd_bank(axi_rd_bank),
+      .axi_rd_row(axi_rd_row),
+      .axi_rd_chunk(axi_rd_chunk),
+      .axi_rd_mask(axi_rd_mask),
+      .rq_rd_ready(rq_rd_ready),
+      .err_slot_free(err_slot_free),
+      .report_busy(rd_report_busy),
+      .link_valid(link_valid),
+      .link_pc(link_pc),
+      .link_err(link_err),
+      .link_id(link_id),
+      .link_beats_m1(link_beats_m1),
+      .link_last(link_last),
+      .report_valid(rd_report_valid),
+      .report_addr(rd_report_addr)
+  );
+
+  // REORDER LISTS
+  wire pick_enable;
+  wire pick_valid;
+  wire [INDEX_W-1:0] pick_index;
+  wire [AXI_ID_W-1:0] pick_id;
+  wire [RSD_AXI_LEN_W-1:0] pick_beats_m1;
+  wire pick_last;
+  wire pick_err;
+
+  rsd_axi_rob #(
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .AXI_ID_W(AXI_ID_W)
+  ) u_rob (
+      .clk(clk),
+      .rst_n(rst_n),
+      .link_valid(link_valid),
+      .link_pc(link_pc),
+      .link_err(link_err),
+      .link_id(link_id),
+      .link_beats_m1(link_beats_m1),
+      .link_last(link_last),
+      .rq_rd_entry(rq_rd_entry),
+      .err_slot_free(err_slot_free),
+      .rq_rd_done(rq_rd_done),
+      .pick_enable(pick_enable),
+      .pick_valid(pick_valid),
+      .pick_index(pick_index),
+      .pick_id(pick_id),
+      .pick_beats_m1(pick_beats_m1),
+      .pick_last(pick_last),
+      .pick_err(pick_err)
+  );
+
+  // READ DRAIN
+  rsd_axi_rdrain #(
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .AXI_ID_W(AXI_ID_W)
+  ) u_rdrain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pick_enable(pick_enable),
+      .pick_valid(pick_valid),
+      .pick_index(pick_index),
+      .pick_id(pick_id),
+      .pick_beats_m1(pick_beats_m1),
+      .pick_last(pick_last),
+      .pick_err(pick_err),
+      .axi_drain_valid(axi_drain_valid),
+      .axi_drain_entry(axi_drain_entry),
+      .rq_drain_grant(rq_drain_grant),
+      .rq_drain_data(rq_drain_data),
+      .axi_free_valid(axi_free_valid),
+      .axi_free_entry(axi_free_entry),
+      .s_axi_rid(s_axi_rid),
+      .s_axi_rdata(s_axi_rdata),
+      .s_axi_rresp(s_axi_rresp),
+      .s_axi_rlast(s_axi_rlast),
+      .s_axi_rvalid(s_axi_rvalid),
+      .s_axi_rready(s_axi_rready)
+  );
+
+  // WRITE SPLIT
+  wire wr_report_busy;
+  wire wr_report_valid;
+  wire [RSD_AXI_ADDR_W-1:0] wr_report_addr;
+  wire resp_valid;
+  wire [AXI_ID_W-1:0] resp_id;
+  wire resp_err;
+
+  rsd_axi_wsplit #(
+      .NUM_BANKS(NUM_BANKS),
+      .AXI_ID_W (AXI_ID_W),
+      .ROW_W    (ROW_W)
+  ) u_wsplit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_valid(aw_valid),
+      .cmd_ready(aw_ready),
+      .cmd_id(aw_cmd[CMD_W-1-:AXI_ID_W]),
+      .cmd_addr(aw_cmd[CMD_W-AXI_ID_W-1-:RSD_AXI_ADDR_W]),
+      .cmd_len(aw_cmd[RSD_AXI_SIZE_W+RSD_AXI_BURST_W+:RSD_AXI_LEN_W]),
+      .cmd_size(aw_cmd[RSD_AXI_BURST_W+:RSD_AXI_SIZE_W]),
+      .cmd_burst(aw_cmd[0+:RSD_AXI_BURST_W]),
+      .cfg_mask_pc(cfg_mask_pc),
+      .cfg_mask_bg0(cfg_mask_bg0),
+      .cfg_mask_bg1(cfg_mask_bg1),
+      .cfg_mask_ba0(cfg_mask_ba0),
+      .cfg_mask_ba1(cfg_mask_ba1),
+      .init_ready(init_ready),
+      .s_axi_wdata(s_axi_wdata),
+      .s_axi_wstrb(s_axi_wstrb),
+      .s_axi_wvalid(s_axi_wvalid),
+      .s_axi_wready(s_axi_wready),
+      .axi_wr_valid(axi_wr_valid),
+      .axi_wr_bank(axi_wr_bank),
+      .axi_wr_row(axi_wr_row),
+      .axi_wr_chunk(axi_wr_chunk),
+      .axi_wr_mask(axi_wr_mask),
+      .axi_wr_strb(axi_wr_strb),
+      .axi_wr_data(axi_wr_data),
+      .rq_wr_ready(rq_wr_ready),
+      .report_busy(wr_report_busy),
+      .report_valid(wr_report_valid),
+      .report_addr(wr_report_addr),
+      .resp_valid(resp_valid),
+      .resp_id(resp_id),
+      .resp_err(resp_err)
+  );
+
+  // WRITE RESPONSE
+  rsd_axi_bresp #(
+      .AXI_ID_W(AXI_ID_W),
+      .DEPTH(RSD_MAX_WRITES)
+  ) u_bresp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .resp_valid(resp_valid),
+      .resp_id(resp_id),
+      .resp_err(resp_err),
+      .s_axi_bid(s_axi_bid),
+      .s_axi_bresp(s_axi_bresp),
+      .s_axi_bvalid(s_axi_bvalid),
+      .s_axi_bready(s_axi_bready)
+  );
+
+  // DECODE ERROR REPORT
+  rsd_axi_decerr u_decerr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_valid(rd_report_valid),
+      .rd_addr(rd_report_addr),
+      .rd_busy(rd_report_busy),
+      .wr_valid(wr_report_valid),
+      .wr_addr(wr_report_addr),
+      .wr_busy(wr_report_busy),
+      .axi_decerr(axi_decerr),
+      .axi_decerr_addr(axi_decerr_addr)
+  );
+
 endmodule

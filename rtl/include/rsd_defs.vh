@@ -1,7 +1,4 @@
 // Shared widths, encodings and field layouts of Resende-HBMC.
-`ifndef RSD_DEFS_VH
-`define RSD_DEFS_VH
-
 // AXI PORT
 localparam integer RSD_AXI_ADDR_W = 32;
 localparam integer RSD_AXI_DATA_W = 1024;
@@ -95,4 +92,3 @@ localparam integer RSD_PHY_RD_LAT_MIN = 4;  // clocks from RD on the port to its
 localparam integer RSD_PHY_RD_LAT_MAX = 24;
 localparam integer RSD_RET_FIFO_DEPTH = 32;  // read tag pairs, covers RSD_PHY_RD_LAT_MAX
 
-`endif

@@ -1,7 +1,4 @@
 // Default HBM3 timing set in picoseconds and its derived slot counts.
-`ifndef RSD_TIMING_VH
-`define RSD_TIMING_VH
-
 // CLOCKS
 // One controller clock is four CK at 1.6 GHz and holds two 1.25 ns slots.
 localparam integer RSD_CK_PS = 625;
@@ -87,4 +84,3 @@ localparam integer RSD_TREFI_SL = RSD_TREFI_PS / RSD_SLOT_PS;
 localparam integer RSD_UPDATE_ACK_MAX = 96;  // clocks from update request to ack
 localparam integer RSD_UPDATE_HOLD_MAX_PS = 1000000;  // longest update the PHY may hold
 
-`endif

@@ -1,0 +1,243 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DELETE_ON_ERROR:
+.SUFFIXES:
+
+# Jobs run in parallel and their output is kept whole, so CI logs stay readable.
+JOBS ?= $(shell nproc)
+VERILATOR_JOBS ?= 2
+MAKEFLAGS += -j$(JOBS) --output-sync=target --no-print-directory
+
+BUILD := build
+RTL_LIST := rtl/rsd_hbmc.f
+TB_LIST := dv/tb/tb.f
+TESTS_LIST := dv/tests/tests.list
+BIND_FILES = $(sort $(wildcard dv/bind/*.sv))
+CMODEL_FILES = $(sort $(wildcard dv/cmodel/*.c))
+MACRO_MODELS := $(sort $(wildcard dv/models/fakeregfile_*.v))
+UNIT_DIRS := $(patsubst %/Makefile,%,$(sort $(wildcard dv/unit/*/Makefile)))
+MODELS := $(sort $(wildcard dv/model/*.m))
+FORMAL_JOBS := $(sort $(wildcard dv/formal/*.sby))
+SOURCES = $(shell find rtl dv/tb dv/bind dv/cmodel dv/models -type f 2>/dev/null)
+
+TEST_TIMEOUT ?= 1200
+MUTANT_PARALLEL ?= 1
+MODEL_TIMEOUT ?= 300
+ASAP7_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,fakeregfile_32x46.lib fakeregfile_64x64.lib fakeregfile_128x64.lib)
+
+# SHIPPED BUILDS
+# A build is NUM_BANKS_QUEUE_DEPTH. Units that take either parameter are also
+# linted alone at the formal size of 4 banks and 4 entries.
+BUILDS := 16_8 16_32 32_8 32_32 48_8 48_32
+MACRO_BUILDS := 16_8 48_32
+ELAB_BUILDS := 48_32 16_8
+RTL_FILES = $(shell grep -E '\.v$$' $(RTL_LIST) 2>/dev/null)
+SMALL_UNITS = $(filter-out rsd_hbmc,$(basename $(notdir $(shell grep -lE 'parameter integer (NUM_BANKS|QUEUE_DEPTH)' $(RTL_FILES) /dev/null))))
+small_params = $(if $(shell grep -l 'parameter integer NUM_BANKS' rtl/$(1).v),-GNUM_BANKS=4) $(if $(shell grep -l 'parameter integer QUEUE_DEPTH' rtl/$(1).v),-GQUEUE_DEPTH=4)
+banks = $(word 1,$(subst _, ,$(1)))
+depth = $(word 2,$(subst _, ,$(1)))
+
+# LINT WAIVERS
+# UNUSEDPARAM is waived because the shared includes declare constants that not
+# every module uses.
+VERILATOR_LINT := verilator --lint-only -Wall --language 1364-2005 -Wno-UNUSEDPARAM
+SLANG_LINT := slang --std 1364-2005 -Werror --quiet
+
+.PHONY: all lint elab test coverage formal mutants model synth pnr clean FORCE
+all: lint elab test
+
+# FILE LISTS
+# These rules run only when a list is missing, so a missing list stops the build.
+$(RTL_LIST) $(TB_LIST) $(TESTS_LIST):
+	@echo "ERROR: $@ is missing" >&2; exit 1
+
+# LINT
+LINT_TARGETS := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b)) \
+  $(foreach b,$(MACRO_BUILDS),lint-macros-$(b)) lint-small $(addprefix lint-small-,$(SMALL_UNITS)) lint-format
+
+lint: $(LINT_TARGETS)
+	@echo "lint passed: $(words $(LINT_TARGETS)) checks"
+
+lint-verilator-%: $(RTL_LIST) FORCE
+	@mkdir -p $(BUILD)/lint
+	@echo "verilator lint rsd_hbmc $*"
+	@$(VERILATOR_LINT) -f $(RTL_LIST) --top-module rsd_hbmc \
+	  -GNUM_BANKS=$(call banks,$*) -GQUEUE_DEPTH=$(call depth,$*) \
+	  > $(BUILD)/lint/verilator_$*.log 2>&1 || { cat $(BUILD)/lint/verilator_$*.log; exit 1; }
+
+lint-slang-%: $(RTL_LIST) FORCE
+	@mkdir -p $(BUILD)/lint
+	@echo "slang lint rsd_hbmc $*"
+	@$(SLANG_LINT) -f $(RTL_LIST) --top rsd_hbmc \
+	  -G NUM_BANKS=$(call banks,$*) -G QUEUE_DEPTH=$(call depth,$*) \
+	  > $(BUILD)/lint/slang_$*.log 2>&1 || { cat $(BUILD)/lint/slang_$*.log; exit 1; }
+
+# The synthesis build maps the RAM wrapper onto the ASAP7 macro models.
+lint-macros-%: $(RTL_LIST) FORCE
+	@mkdir -p $(BUILD)/lint
+	@echo "verilator lint rsd_hbmc $* with ASAP7 macros"
+	@$(VERILATOR_LINT) +define+RSD_ASAP7_RAM -f $(RTL_LIST) $(MACRO_MODELS) --top-module rsd_hbmc \
+	  -GNUM_BANKS=$(call banks,$*) -GQUEUE_DEPTH=$(call depth,$*) \
+	  > $(BUILD)/lint/macros_$*.log 2>&1 || { cat $(BUILD)/lint/macros_$*.log; exit 1; }
+
+lint-small: $(RTL_LIST) FORCE
+	@test -n "$(strip $(SMALL_UNITS))" || { echo "ERROR: no unit takes NUM_BANKS or QUEUE_DEPTH" >&2; exit 1; }
+
+lint-small-%: $(RTL_LIST) FORCE
+	@mkdir -p $(BUILD)/lint
+	@echo "verilator and slang lint $* at 4 banks, depth 4"
+	@$(VERILATOR_LINT) -f $(RTL_LIST) --top-module $* $(call small_params,$*) \
+	  > $(BUILD)/lint/small_$*.log 2>&1 || { cat $(BUILD)/lint/small_$*.log; exit 1; }
+	@$(SLANG_LINT) -f $(RTL_LIST) --top $* $(subst -G,-G ,$(call small_params,$*)) \
+	  >> $(BUILD)/lint/small_$*.log 2>&1 || { cat $(BUILD)/lint/small_$*.log; exit 1; }
+
+lint-format: $(RTL_LIST) FORCE
+	@echo "verible format check of rtl/"
+	@status=0; for file in $$(find rtl -name '*.v' -o -name '*.vh' | sort); do \
+	  verible-verilog-format --verify "$$file" > /dev/null 2>&1 || { echo "not formatted: $$file"; status=1; }; \
+	done; [ $$status -eq 0 ] || echo "fix with: verible-verilog-format --inplace FILE"; exit $$status
+
+# ELABORATION
+ELAB_TARGETS := $(foreach b,$(ELAB_BUILDS),elab-$(b)) $(foreach b,$(MACRO_BUILDS),elab-macros-$(b))
+
+elab: $(ELAB_TARGETS)
+	@echo "elab passed: $(words $(ELAB_TARGETS)) builds"
+
+elab-%: $(RTL_LIST) FORCE
+	@mkdir -p $(BUILD)/elab
+	@echo "yosys elaboration rsd_hbmc $*"
+	@NUM_BANKS=$(call banks,$*) QUEUE_DEPTH=$(call depth,$*) RTL_LIST=$(RTL_LIST) MACRO_LIBS= \
+	  yosys -c syn/elab.tcl > $(BUILD)/elab/elab_$*.log 2>&1 \
+	  || { tail -40 $(BUILD)/elab/elab_$*.log; exit 1; }
+
+elab-macros-%: $(RTL_LIST) FORCE
+	@mkdir -p $(BUILD)/elab
+	@ls $(ASAP7_LIBS) > /dev/null || { echo "ERROR: ASAP7 macro libraries not found, is FLOW_HOME set?" >&2; exit 1; }
+	@echo "yosys elaboration rsd_hbmc $* with ASAP7 macros"
+	@NUM_BANKS=$(call banks,$*) QUEUE_DEPTH=$(call depth,$*) RTL_LIST=$(RTL_LIST) MACRO_LIBS="$(ASAP7_LIBS)" \
+	  yosys -c syn/elab.tcl > $(BUILD)/elab/elab_macros_$*.log 2>&1 \
+	  || { tail -40 $(BUILD)/elab/elab_macros_$*.log; exit 1; }
+
+# TESTS
+# Each line of the test list is <name> <NUM_BANKS> <QUEUE_DEPTH> <seed> <cycles>
+# [known]. A line that does not parse becomes a failed test.
+TEST_SPECS := $(shell [ -f $(TESTS_LIST) ] && awk '\
+  { sub(/#.*/, "") } NF == 0 { next } \
+  (NF == 5 || (NF == 6 && $$6 == "known")) && $$2 ~ /^[0-9]+$$/ && $$3 ~ /^[0-9]+$$/ && \
+  $$4 ~ /^[0-9]+$$/ && $$5 ~ /^[0-9]+$$/ && $$1 ~ /^[A-Za-z0-9_]+$$/ \
+  { print NR ":" $$1 ":" $$2 "_" $$3 ":" $$4 ":" $$5 ":" (NF == 6); next } \
+  { print NR ":BAD" }' $(TESTS_LIST))
+spec = $(word $(2),$(subst :, ,$(1)))
+TEST_RESULTS := $(foreach s,$(TEST_SPECS),$(BUILD)/tests/line$(call spec,$(s),1).result)
+UNIT_RESULTS := $(foreach d,$(UNIT_DIRS),$(BUILD)/tests/unit_$(notdir $(d)).result)
+TB_FILES = $(BIND_FILES) -f $(TB_LIST) $(CMODEL_FILES)
+
+# One model per configuration, each built in its own folder.
+$(BUILD)/tb_%/Vtb_top: $(RTL_LIST) $(TB_LIST) $(SOURCES)
+	@mkdir -p $(@D)
+	@echo "building testbench $*"
+	@verilator --binary --timing --assert -Wno-fatal -j $(VERILATOR_JOBS) --top-module tb_top \
+	  -Irtl/include -f $(RTL_LIST) $(TB_FILES) -CFLAGS -O2 \
+	  +define+RSD_NUM_BANKS=$(call banks,$*) +define+RSD_QUEUE_DEPTH=$(call depth,$*) \
+	  --Mdir $(@D) > $(@D)/build.log 2>&1 \
+	  || { tail -60 $(@D)/build.log; echo "ERROR: testbench $* failed to build, see $(@D)/build.log" >&2; exit 1; }
+
+# A test passes only when it exits 0 and prints its pass line. A wall-clock
+# time-out is a failure.
+define test_rule
+$(BUILD)/tests/line$(call spec,$(1),1).result: $(BUILD)/tb_$(call spec,$(1),3)/Vtb_top FORCE
+	@mkdir -p $$(@D)
+	@log=$$(@:.result=.log); label="$(call spec,$(1),2) $(call spec,$(1),3) seed $(call spec,$(1),4)"; \
+	rc=0; timeout $(TEST_TIMEOUT) $$< +TEST=$(call spec,$(1),2) +SEED=$(call spec,$(1),4) \
+	  +WATCHDOG=$(call spec,$(1),5) > $$$$log 2>&1 || rc=$$$$?; \
+	if [ $$$$rc -eq 0 ] && grep -qE 'TEST PASSED $(call spec,$(1),2)([[:space:]]|$$$$)' $$$$log; then \
+	  status=$(if $(filter 1,$(call spec,$(1),6)),pass-known,pass); \
+	else \
+	  status=$(if $(filter 1,$(call spec,$(1),6)),known,fail); \
+	  [ $$$$rc -ne 124 ] || label="$$$$label (wall-clock time-out)"; \
+	fi; \
+	echo "$$$$status $$$$label" > $$@
+endef
+
+define bad_line_rule
+$(BUILD)/tests/line$(call spec,$(1),1).result: FORCE
+	@mkdir -p $$(@D)
+	@echo "fail $(TESTS_LIST) line $(call spec,$(1),1) does not parse" > $$@
+endef
+
+$(foreach s,$(filter-out %:BAD,$(TEST_SPECS)),$(eval $(call test_rule,$(s))))
+$(foreach s,$(filter %:BAD,$(TEST_SPECS)),$(eval $(call bad_line_rule,$(s))))
+
+$(BUILD)/tests/unit_%.result: FORCE
+	@mkdir -p $(@D)
+	@if $(MAKE) -C dv/unit/$* run > $(@:.result=.log) 2>&1; then \
+	  echo "pass unit $*" > $@; else echo "fail unit $*" > $@; fi
+
+test: $(TESTS_LIST) $(UNIT_RESULTS) $(TEST_RESULTS)
+	@awk '{ print toupper($$1) "  " substr($$0, index($$0, " ") + 1) } \
+	  $$1 == "pass" || $$1 == "pass-known" { passed++ } $$1 == "fail" { failed++ } $$1 == "known" { known++ } \
+	  END { line = sprintf("%d passed, %d failed", passed, failed); \
+	    if (known) line = line sprintf(", %d known", known); print line; exit (failed > 0 || NR == 0) }' \
+	  $(UNIT_RESULTS) $(TEST_RESULTS) /dev/null
+
+# MUTANTS
+mutants:
+	@python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --work $(BUILD)/mutants \
+	  --parallel $(MUTANT_PARALLEL) --jobs $(VERILATOR_JOBS)
+
+# MODEL CHECKING
+# Each Murphi model must finish within MODEL_TIMEOUT seconds with no error.
+model:
+	@test -n "$(MODELS)" || { echo "ERROR: no Murphi model in dv/model" >&2; exit 1; }
+	@mkdir -p $(BUILD)/model
+	@for model in $(MODELS); do \
+	  name=$$(basename $$model .m); \
+	  rumur --output $(BUILD)/model/$$name.c $$model; \
+	  gcc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
+	  rc=0; timeout $(MODEL_TIMEOUT) $(BUILD)/model/$$name > $(BUILD)/model/$$name.log 2>&1 || rc=$$?; \
+	  tail -8 $(BUILD)/model/$$name.log; \
+	  if [ $$rc -ne 0 ] || ! grep -q 'No error found' $(BUILD)/model/$$name.log; then \
+	    echo "FAIL model $$name (exit $$rc)"; exit 1; fi; \
+	  echo "PASS model $$name"; \
+	done
+
+# FORMAL
+# Every job must end in PASS. A bounded proof states its depth in its .sby file.
+formal:
+	@test -n "$(FORMAL_JOBS)" || { echo "ERROR: formal flow not ready, no job in dv/formal" >&2; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	@status=0; for job in $(FORMAL_JOBS); do \
+	  name=$$(basename $$job .sby); \
+	  if sby -f -d $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1 \
+	    && grep -qx PASS $(BUILD)/formal/$$name/status; then echo "PASS formal $$name"; \
+	  else echo "FAIL formal $$name, see $(BUILD)/formal/$$name.log"; status=1; fi; \
+	done; exit $$status
+
+# COVERAGE
+coverage:
+	@echo "ERROR: coverage flow not ready" >&2; exit 1
+
+# SYNTHESIS AND LAYOUT
+# make synth times the full-size design. make pnr lays out 16 banks and depth 8.
+# The flow runs its steps one at a time and spreads each over NUM_CORES.
+ORFS = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(CURDIR)/$(BUILD)/syn/$(1) FLOW_VARIANT=$(1) NUM_CORES=$(JOBS) \
+  RSD_NUM_BANKS=$(call banks,$(2)) RSD_QUEUE_DEPTH=$(call depth,$(2))
+
+synth: $(RTL_LIST)
+	@test -n "$(FLOW_HOME)" || { echo "ERROR: FLOW_HOME is not set" >&2; exit 1; }
+	@$(call ORFS,full,48_32) synth
+	@mkdir -p $(BUILD)/syn/full
+	@NETLIST=$(BUILD)/syn/full/results/asap7/rsd_hbmc/full/1_2_yosys.v SDC=syn/rsd_hbmc.sdc \
+	  sta -no_init -exit syn/sta.tcl > $(BUILD)/syn/full/sta.log 2>&1 || { tail -20 $(BUILD)/syn/full/sta.log; exit 1; }
+	@python3 syn/report.py synth $(BUILD)/syn/full/sta.log
+
+pnr: $(RTL_LIST)
+	@test -n "$(FLOW_HOME)" || { echo "ERROR: FLOW_HOME is not set" >&2; exit 1; }
+	@$(call ORFS,pnr,16_8) finish
+	@python3 syn/report.py pnr $(BUILD)/syn/pnr
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

@@ -1,0 +1,77 @@
+Design notes
+============
+
+These notes describe the inside of Resende-HBMC for the designers who work on it. What is visible at the
+ports is in interface.rst and registers.rst.
+
+Units
+-----
+
+=========== ========= ===========================================================================
+Unit        Instances Job
+=========== ========= ===========================================================================
+rsd_axi     1         AXI4 slave, address map, burst split, write packing, B order, per-ID reorder,
+                      R drain
+rsd_rq      1 per PC  Read and write entries, data buffers, row-hit CAM, age matrices, hazards,
+                      forwarding, merging, read return tags, write data to the PHY
+rsd_bank    1 per PC  Open rows and timers in slot units, legality flags for the next clock
+rsd_sched   1 per PC  Three-stage scheduler and the PHY command registers
+rsd_ref     1 per PC  Refresh debt, temperature rate, all-bank fallback, self-refresh
+rsd_rmw     1 per PC  Read-merge-write control
+rsd_init    1         Initialization table, PHY updates, channel stop
+rsd_csr     1         APB registers, errors, activity counters
+rsd_pc      1 per PC  Structural wrapper of the per-PC units
+=========== ========= ===========================================================================
+
+Signal prefixes name the driving unit: axi\_, rq\_, sc\_, bk\_, ref\_, rmw\_, init\_, csr\_ and cfg\_ (a
+register). Ports of every module are declared in the body, after the localparam includes, because Verilog-2005
+does not allow a localparam in a port width of an ANSI header.
+
+Clock and slots
+---------------
+
+One clock of 2.5 ns holds two 1.25 ns slots. The row command sits at slot 0, column slot 0 at slot 0 and
+column slot 1 at slot 1. Bank timers count slots, so a column in slot 1 and a column in slot 0 of the next
+clock are one slot apart, and a bank group with tCCDL of two slots takes one column every clock in one slot.
+
+Command path
+------------
+
+The sc\_ outputs of rsd_sched are registers and are exactly the commands on the PHY port in that clock.
+rsd_bank and rsd_rq take them in the same clock.
+
+- rsd_bank updates its timers from the port commands. Its bk_*_ok flags say whether a command issued in the
+  next clock breaks a timing, counting every command on the port up to and including this clock. The flags
+  never see the commands of the clock they are used for, so stage 3 of the scheduler applies the same-clock
+  rules itself (one direction, different bank groups and column positions, no column to the bank of the row
+  command, no column beside PREA, REFab, MRS, SRE or SRX).
+- rsd_rq clears the pending bit of a granted column in the clock it is on the port, and stage 1 of the
+  scheduler registers it one clock later. A candidate can therefore be two clocks stale, and stage 3 skips any
+  candidate that matches the grants of the two previous clocks.
+- A row-hit bit can be three clocks stale. A bank cannot close and reopen in that time (tRP alone is six
+  clocks), so a bank that rsd_bank reports open for a column command holds the row that the hit bit saw.
+
+Queues
+------
+
+Read entries hold AXI read chunks and read-merge-write reads. At most QUEUE_DEPTH minus RMW_RESERVE entries
+hold AXI reads, so a read queue full of reads that wait on partial writes still has entries for the RMW reads
+that release them. rsd_rmw grants those entries to the oldest unfilled partial write first, because a younger
+write's RMW read would wait behind the older write, which would then find no entry.
+
+Write data leaves the write buffer two clocks after its WR is on the port. Read data is written into the read
+buffer at the entry and column position of the tag that rsd_rq pushed when the RD went out.
+
+Refresh
+-------
+
+rsd_ref requests refresh commands from the scheduler, which merges them into the row slot at stage 3 and acks
+in the clock the command is on the port. A bank at the forced debt level is held: rsd_pc hides that bank's
+queue entries from the scheduler, so no row opens for them until the refresh has gone out. In the all-bank
+fallback and during self-refresh entry every bank is held.
+
+Initialization and updates
+--------------------------
+
+rsd_init holds every pseudo-channel stopped until the table has run, then sets READY. Refresh requests pass the
+stop, except while the PHY owns the channel during an update, when nothing is issued.

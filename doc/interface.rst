@@ -1,0 +1,357 @@
+Resende-HBMC interface specification
+====================================
+
+Resende-HBMC controls one HBM3 channel as two independent 32-bit pseudo-channels (PC0 and PC1) at 6.4 Gb/s
+per pin. It takes AXI4 requests on a 1,024-bit slave port, keeps its registers on an APB4 port, and drives a
+command-level PHY interface with one row-command slot and two column-command slots per pseudo-channel and
+clock. Everything runs on one clock of 400 MHz (2.5 ns), which is four HBM3 CK cycles and one sixteenth of the
+pin rate.
+
+A 32-byte column (one BL8 burst) is the unit of DRAM access. Four neighbouring columns form a 128-byte chunk,
+which is the unit of queueing. One AXI beat of 128 bytes per clock equals the peak of both pseudo-channels
+together (51.2 GB/s).
+
+This document specifies what is seen at the ports and registers. It is written so that the block can be
+verified from it alone.
+
+Parameters
+----------
+
+============= ================================================ ========
+Parameter     Range                                            Default
+============= ================================================ ========
+NUM_BANKS     16, 32 or 48 banks per PC (one to three SIDs)    48
+QUEUE_DEPTH   8 to 32 read and 8 to 32 write entries per PC    32
+AXI_ID_W      1 to 8                                           8
+ROW_W         14 or 15                                         15
+============= ================================================ ========
+
+The address width is 32 bits. Formal runs also elaborate the units with 4 banks and 4-entry queues.
+
+Ports
+-----
+
+Clock, reset and sensor
+~~~~~~~~~~~~~~~~~~~~~~~
+
+=============== ===== ===== ==============================================================================
+Port            Dir   Width Meaning
+=============== ===== ===== ==============================================================================
+clk             in    1     The only clock, 400 MHz
+rst_n           in    1     Active-low reset, asserted asynchronously, released through a synchronizer
+temperature     in    8     Device temperature in degrees C, synchronous to clk
+irq             out   1     OR of the enabled sticky error bits
+=============== ===== ===== ==============================================================================
+
+AXI4 slave
+~~~~~~~~~~
+
+The AXI4 port has the usual five channels with the signal names ``s_axi_<channel><signal>``. Data is 1,024 bits
+with 128 byte strobes. IDs are AXI_ID_W bits.
+
+======================= ===== ========= =====================================================================
+Port                    Dir   Width     Notes
+======================= ===== ========= =====================================================================
+s_axi_awid / arid       in    AXI_ID_W
+s_axi_awaddr / araddr   in    32        Byte address
+s_axi_awlen / arlen     in    8         Beats minus one
+s_axi_awsize / arsize   in    3         1 to 128 bytes per beat
+s_axi_awburst / arburst in    2         FIXED, INCR, WRAP
+s_axi_awlock / arlock   in    1         Exclusive accesses are answered OKAY (not supported)
+s_axi_*cache, prot,     in    4, 3,     Ignored
+qos, region                   4, 4
+s_axi_wdata             in    1024
+s_axi_wstrb             in    128
+s_axi_wlast             in    1
+s_axi_bid, bresp        out   ID, 2     OKAY or DECERR
+s_axi_rid, rresp, rlast out   ID, 2, 1  OKAY or DECERR
+s_axi_rdata             out   1024
+======================= ===== ========= =====================================================================
+
+The master must not cross a 4 KB boundary in one burst, must not interleave write data, and must send W beats
+in AW order, as AXI4 requires.
+
+APB4 slave
+~~~~~~~~~~
+
+=============== ===== ===== ======================================================
+Port            Dir   Width Notes
+=============== ===== ===== ======================================================
+s_apb_psel      in    1
+s_apb_penable   in    1
+s_apb_pwrite    in    1
+s_apb_paddr     in    12    Byte address of a 32-bit register
+s_apb_pwdata    in    32
+s_apb_pstrb     in    4
+s_apb_pprot     in    3     Ignored
+s_apb_prdata    out   32
+s_apb_pready    out   1     Every access completes with no wait state
+s_apb_pslverr   out   1     Unmapped offset, or a write to a locked register
+=============== ===== ===== ======================================================
+
+PHY command interface
+~~~~~~~~~~~~~~~~~~~~~
+
+Each signal is a vector over the pseudo-channels (index PC) or over the column ports (index PC*2+slot). A row
+command sits at slot 0 of its clock. Column slot 0 sits at CK phase 0 and slot 1 at CK phase 2, so the two
+slots of a clock are 1.25 ns apart.
+
+=================== ===== ================== ===============================================================
+Port                Dir   Width per index    Meaning
+=================== ===== ================== ===============================================================
+phy_row_valid       out   1 per PC           A row command this clock
+phy_row_cmd         out   3                  ACT 0, PRE 1, PREA 2, REFpb 3, REFab 4, MRS 5, SRE 6, SRX 7
+phy_row_sid         out   2                  Stack ID
+phy_row_bg          out   2                  Bank group
+phy_row_ba          out   2                  Bank
+phy_row_row         out   ROW_W              Row (ACT)
+phy_row_mr          out   4                  Mode-register number (MRS)
+phy_row_value       out   8                  Mode-register value (MRS)
+phy_col_valid       out   1 per port         A column command in this slot
+phy_col_write       out   1                  WR when set, RD when clear
+phy_col_ap          out   1                  Auto-precharge
+phy_col_sid         out   2
+phy_col_bg          out   2
+phy_col_ba          out   2
+phy_col_col         out   5                  Column of 32 bytes in the 1 KB row
+phy_wdata_valid     out   1 per port         Write data for a WR of this slot
+phy_wdata           out   256 per port
+phy_rdata_valid     in    1 per port         Read data for a RD of this slot
+phy_rdata           in    256 per port
+phy_init_complete   in    1                  PHY training done, level
+phy_update_req      in    1                  PHY-initiated update request
+phy_update_ack      out   1
+ctrl_update_req     out   1                  Controller-initiated update request
+ctrl_update_ack     in    1
+=================== ===== ================== ===============================================================
+
+Field values outside the command that uses them are don't-care. The 32 bytes of a column map to data bits by
+byte address, byte 0 in bits 7:0.
+
+PHY contract
+------------
+
+- Write data for a WR on slot s of clock c is driven on phy_wdata of the same port index, with phy_wdata_valid
+  set, in clock c + 2 exactly. phy_wdata_valid is never set otherwise.
+- Read data for the RD commands of one clock returns in one later clock, on the port indices of their slots, a
+  constant latency L after the command. L is chosen by the PHY between 4 and 24 clocks and may change only while
+  an update is acknowledged. Read data arrives only for issued reads, in command order.
+- The ack bound below assumes every bank below the forced refresh level at the request. When a bank is at the
+  forced level or above, each REFab that is needed before the ack adds tRFCab (140 clocks), so the bound is
+  96 clocks plus 140 clocks for each REFab beyond the first. Back-to-back updates at the 4x rate need at most
+  two REFabs, so the ack comes within 236 clocks in every case.
+- The PHY raises phy_init_complete once after reset and keeps it set. No command is issued before it is set.
+- PHY-initiated update. The PHY raises phy_update_req and holds it. The controller stops issuing new commands,
+  lets every forced refresh go out until no bank is at the forced level, waits until no read data and no
+  write data is owed, and then raises phy_update_ack. The ack comes within 96 clocks of the request when no
+  bank is at the forced level, and within the bound stated above otherwise. An update held longer than 1 us
+  sets the sticky update error bit. While phy_update_ack is set no command is
+  issued. The PHY drops phy_update_req when the update is done, and the controller drops phy_update_ack in the
+  next clock and resumes. The PHY may hold one update for at most 1 us.
+- Controller-initiated update. The controller quiesces in the same way, raises ctrl_update_req, and waits for
+  ctrl_update_ack. It issues nothing while the request is set and drops the request after the ack.
+
+Command rules
+~~~~~~~~~~~~~
+
+Every command obeys the timing set below, measured in real time between the slots of the commands involved.
+Besides the timings:
+
+- A clock has at most one row command and at most two column commands.
+- The two column commands of one clock go in the same direction, to different bank groups, and to different
+  column positions (column bits 1:0).
+- No column command goes to the bank of the same clock's ACT, PRE or REFpb, and none shares a clock with PREA,
+  REFab, MRS, SRE or SRX.
+- RD and WR go to an open bank (the row is the one opened by its last ACT). ACT and REFpb go to a closed bank.
+  REFab, MRS and SRE need every bank closed. In self-refresh only SRX may be issued.
+- The bank group of tCCDL, tRRDL and tWTRL is the bank-group field alone, across stack IDs.
+
+Timing set
+~~~~~~~~~~
+
+The controller counts time in slots of 1.25 ns and rounds every limit up to whole slots, except tREFI, which it
+rounds down. A verifier checks real time against the picosecond values. The values and the reason for each are
+kept in the timing include file (rtl/include/rsd_timing.vh). The timing registers reset to these values.
+
+========================== =========== ======= ======================================================
+Limit                      ps          Slots   Between
+========================== =========== ======= ======================================================
+tRCD                       14,000      12      ACT and RD or WR of that bank
+tRP                        14,000      12      PRE (or auto-precharge start) and ACT of that bank
+tRAS                       31,000      25      ACT and PRE of that bank
+tRC                        45,000      36      ACT and ACT of that bank
+tRRDS                      2,000       2       ACT and ACT, different bank groups
+tRRDL                      4,000       4       ACT and ACT, same bank group
+tFAW                       15,000      12      First and fifth ACT of a PC
+tCCDS                      1,250       1       Column and column, different bank groups
+tCCDL                      2,500       2       Column and column, same bank group
+tRTP                       5,000       4       RD and PRE of that bank
+RD to WR                   11,500      10      tCL + burst + 2 CK - tWL, any banks of the PC
+WR to RD, other group      8,750       7       tWL + burst + tWTRS
+WR to RD, same group       13,750      11      tWL + burst + tWTRL
+WR to PRE                  22,250      18      tWL + burst + tWR, that bank
+tRFCpb                     160,000     128     REFpb and any command to that bank
+tRFCab                     350,000     280     REFab and any command
+tRREFD                     8,000       7       REFpb and REFpb or ACT to another bank
+tXS                        360,000     288     SRX and any command
+tCKESR                     15,000      12      SRE and SRX
+tMRD                       15,000      12      MRS and any command
+tREFI                      3,900,000   3,120   Refresh interval at the 1x rate
+========================== =========== ======= ======================================================
+
+A RD or WR with auto-precharge starts its precharge at the later of (column + tRTP) for a read or
+(column + WR to PRE) for a write, and (ACT + tRAS). The next ACT of that bank waits tRP after that point.
+
+Address map
+-----------
+
+The byte address is cut into fields, and then the five bank-select bits are hashed.
+
+========= ==============================================
+Bits      Field
+========= ==============================================
+4:0       Byte in the 32-byte column
+6:5       Column bits 1:0, the position in the chunk
+7         Pseudo-channel
+9:8       Bank group
+12:10     Column bits 4:2
+14:13     Bank
+29:15     Row (ROW_W bits from bit 15; a 14-bit row leaves bit 29 unused and it must be zero)
+31:30     Stack ID (SID)
+========= ==============================================
+
+Each hashed bit is XORed with the parity of the row under its own mask: PC with MASK_PC, BG0 with MASK_BG0,
+BG1 with MASK_BG1, BA0 with MASK_BA0 and BA1 with MASK_BA1. The masks cover row bits only, so every column of a
+row lands in one bank and the map stays one to one. The reset masks are 0x0421, 0x0842, 0x1084, 0x2108 and
+0x4210, which rotate consecutive rows across PC, bank group and bank. The SID is not hashed. The bank index
+inside a PC is SID*16 + BG*4 + BA.
+
+An address whose SID is not below NUM_BANKS/16 is a decode error. Because a burst cannot cross 4 KB, a burst is
+either wholly mapped or wholly unmapped.
+
+AXI behaviour
+-------------
+
+Readiness and limits
+~~~~~~~~~~~~~~~~~~~~
+
+No AXI channel accepts a transfer during reset or before READY. At most 128 reads are outstanding, from the AR
+handshake to the last R beat, and at most 64 writes, from the AW handshake to the B handshake. At the limit the
+channel holds its ready low until a transaction completes.
+
+Bursts
+~~~~~~
+
+Every burst type and size is supported. A burst is split into chunks. A chunk is the run of consecutive beats
+of the burst that fall in one 128-byte block, so a FIXED burst is one chunk and a WRAP burst that returns to its
+first block makes a second chunk there.
+
+- Read data. Every R beat carries the whole 128-byte block of its address on all lanes, so a narrow beat has
+  its bytes on the lanes of its address and the other lanes hold the rest of the block. Only the bytes of the
+  beat's own address range are checked against the model. RLAST is set on the last beat of the burst.
+- Write data. A later beat of one chunk overwrites earlier bytes of that chunk. Bytes with clear strobes are not
+  written. A chunk with no strobe set does not reach the DRAM.
+- B is sent once every chunk of the burst has been accepted by a pseudo-channel queue. B responses follow AW
+  order.
+
+Responses
+~~~~~~~~~
+
+=============================== =========================================================
+Case                            Response
+=============================== =========================================================
+Mapped read or write            OKAY on every R beat, OKAY on B
+Unmapped read (decode error)    DECERR on every beat, the burst keeps its place in its ID
+Unmapped write                  The beats are consumed, B is DECERR
+Exclusive access (AxLOCK set)   Handled as a normal access, OKAY (exclusives are not supported)
+=============================== =========================================================
+
+A decode error also sets the sticky error bit and records the address (see the register description).
+
+Ordering
+--------
+
+Order is defined per pseudo-channel at queue acceptance. Chunks of reads enter the queues in AR order and
+chunks of writes in AW order. When a read chunk and a write chunk enter one PC queue in the same clock, the
+write is older. The block guarantees the following at its ports.
+
+- Same-ID reads return in AR order, although the two pseudo-channels and the queues reorder internally. Reads of
+  different IDs return in any order, and their beats are never interleaved inside one chunk.
+- B responses are returned in AW order.
+- Writes to one byte take effect in AW order, whatever their IDs.
+- A read returns, for each byte, the data of the newest write to that byte that was accepted before the read.
+  Seen from the port this means: a write whose B was received before the read's AR handshake is always visible
+  to the read (or a newer write is). A write whose first W beat is handshaked after the read's last R beat is
+  never visible. For a write between those two points the outcome is free: the read may return that write's
+  data or the older data, and the testbench accepts either, provided the value is that of one write in the
+  allowed range or the initial contents.
+- There is no ordering between reads and writes of one ID beyond the rule above, as AXI4 allows.
+
+Inside a PC the rules are kept per 32-byte column. A read takes the youngest older write of each of its columns
+(by copy when that write holds the column whole), a write's WR waits for every older read and write of the
+column, a merge keeps the added columns' hazards, and a read-merge-write read takes its write's place in the
+order. Requests to different columns are never ordered against each other.
+
+Read-merge-write
+~~~~~~~~~~~~~~~~
+
+A write column with missing strobes needs the old data, because HBM3 has no write data mask. The controller
+reads the column into a read entry, merges the new bytes, and writes the whole column back. This is atomic
+against every later access to the column. RMW read entries are granted to the oldest unfilled partial write
+first, and at least one read entry stays reserved for them.
+
+Age cap
+-------
+
+The wait of a request runs from the clock its chunk is accepted into a PC queue to the clock of its last column
+command. The cap is a register (4,096 clocks by default). An entry turns urgent at the cap minus the
+worst-case service time S of an urgent entry, and urgent entries are served oldest first. For the default
+configuration S is bounded by one full queue pair on one bank, each chunk needing PRE, ACT and a column command
+(tRC, 18 clocks each), plus refresh at the 4x rate and the turnarounds. With 64 entries this is at most
+1,152 clocks of row cycles, 396 clocks of refresh (four REFpb of 64 clocks and one REFab of 140) and 64 clocks
+of turnaround. We set S to 1,792 clocks, so an entry turns urgent after 2,304 clocks. Time spent in a PHY update or in self-refresh exit is excluded from
+the wait. A request that passes the cap sets the sticky age-cap error bit.
+
+The wait seen at the AXI port adds the split, the R drain and any R backpressure from the master.
+
+Refresh
+-------
+
+Each bank has a refresh debt between -8 and +8. A tREFI tick adds one to every bank, and a REFpb lowers its
+bank by one, a REFab every bank by one. The tick rate is 1x below 85 C, 2x from 85 C and 4x from 95 C, with
+2 C of hysteresis on the way down. A bank is refreshed early when idle down to -7, and it is forced at debt 6
+(a PRE goes first even over pending row hits). No bank's debt ever leaves -8 to +8. After reset every bank
+starts at the forced level.
+
+Reset
+-----
+
+Reset clears every queue and the reorder state. Requests in flight are lost, including posted writes whose B
+has been sent. The DRAM contents are not reset, and the DRAM may be in the middle of a command, so the default
+initialization sequence begins with a wait that covers tRFCab and write recovery and then a PREA. The APB port
+works from the first clock after reset. The AXI channels stay not ready until READY is set.
+
+Initialization
+~~~~~~~~~~~~~~
+
+Software loads the timing, map and table registers and sets INIT_START. The controller waits for
+phy_init_complete, runs the initialization table on both pseudo-channels, opens the AXI port and sets READY.
+The timing, map and table registers are locked from INIT_START on. Refresh starts when READY is set, and
+every bank then starts at the forced debt level, so the refresh owed from before a reset is paid first.
+PHY update requests are answered only from READY on.
+
+The default table has twelve entries: a wait of 150 clocks (tRFCab plus write to precharge), PREA, a wait of
+tMRD, seven MRS writes (MR0 to MR6), and two REFab. A table entry is one 32-bit word.
+
+=========== ==================================================================
+Bits        Field
+=========== ==================================================================
+31:30       Kind: 0 wait, 1 MRS, 2 PREA, 3 REFab
+23:0        Wait in clocks (kind 0)
+11:8        Mode-register number (kind 1)
+7:0         Mode-register value (kind 1)
+=========== ==================================================================
+
+Every entry other than a wait is issued on both pseudo-channels, and the next entry starts when both have
+issued it. A wait entry of N clocks holds the sequence for N + 1 clocks.
+

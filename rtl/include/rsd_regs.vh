@@ -1,0 +1,72 @@
+// Register offsets and fields of the APB register block.
+// CONTROL AND STATUS
+localparam [11:0] RSD_REG_CTRL = 12'h000;
+localparam [11:0] RSD_REG_STATUS = 12'h004;
+localparam [11:0] RSD_REG_ERROR = 12'h008;
+localparam [11:0] RSD_REG_ERROR_ENABLE = 12'h00c;
+localparam [11:0] RSD_REG_DECODE_ADDR = 12'h010;
+localparam [11:0] RSD_REG_CONFIG = 12'h014;
+
+// TIMING, LOCKED FROM INIT_START
+localparam [11:0] RSD_REG_TIMING_BASE = 12'h040;  // 20 registers in slots
+localparam integer RSD_NUM_TIMINGS = 20;
+
+// ADDRESS MAP, LOCKED FROM INIT_START
+localparam [11:0] RSD_REG_MASK_BASE = 12'h0a0;  // PC, BG0, BG1, BA0, BA1
+localparam integer RSD_NUM_MASKS = 5;
+
+// POLICY
+localparam [11:0] RSD_REG_TEMP = 12'h0c0;
+localparam [11:0] RSD_REG_SR_IDLE = 12'h0c4;
+localparam [11:0] RSD_REG_WATERMARK = 12'h0c8;
+localparam [11:0] RSD_REG_AGE_CAP = 12'h0cc;
+localparam [11:0] RSD_REG_RMW_RESERVE = 12'h0d0;
+localparam [11:0] RSD_REG_UPDATE_INTERVAL = 12'h0d4;
+localparam [11:0] RSD_REG_IDLE_CLOSE = 12'h0d8;
+localparam [11:0] RSD_REG_INIT_LEN = 12'h0dc;
+
+// INIT TABLE, LOCKED FROM INIT_START
+localparam [11:0] RSD_REG_TABLE_BASE = 12'h100;  // 32 entries
+
+// ACTIVITY COUNTERS
+localparam [11:0] RSD_REG_COUNTER_BASE = 12'h200;  // PC * 0x40 + 4 * counter
+localparam integer RSD_NUM_COUNTERS = 12;
+
+// CTRL FIELDS
+localparam integer RSD_CTRL_INIT_START = 0;
+localparam integer RSD_CTRL_SR_REQ = 1;
+localparam integer RSD_CTRL_POLICY_LSB = 2;
+localparam integer RSD_CTRL_COUNTER_CLEAR = 4;
+
+// ERROR FIELDS
+localparam integer RSD_ERR_DECODE = 0;
+localparam integer RSD_ERR_DEBT = 1;
+localparam integer RSD_ERR_AGE = 2;
+localparam integer RSD_ERR_UPDATE = 3;
+localparam integer RSD_NUM_ERRORS = 4;
+
+// COUNTER INDEX
+localparam integer RSD_CNT_READS = 0;
+localparam integer RSD_CNT_WRITES = 1;
+localparam integer RSD_CNT_ACT = 2;
+localparam integer RSD_CNT_PRE = 3;
+localparam integer RSD_CNT_REFPB = 4;
+localparam integer RSD_CNT_REFAB = 5;
+localparam integer RSD_CNT_ROW_HIT = 6;
+localparam integer RSD_CNT_FORWARD = 7;
+localparam integer RSD_CNT_MERGE = 8;
+localparam integer RSD_CNT_RMW = 9;
+localparam integer RSD_CNT_TURNAROUND = 10;
+localparam integer RSD_CNT_BUSY_SLOTS = 11;
+
+// RESET VALUES
+localparam [7:0] RSD_TEMP_2X_RESET = 8'd85;
+localparam [7:0] RSD_TEMP_4X_RESET = 8'd95;
+localparam [3:0] RSD_TEMP_HYST_RESET = 4'd2;
+localparam integer RSD_AGE_CAP_RESET = 4096;
+// Worst-case service time of an urgent entry, derived in the specification's age-cap section.
+localparam integer RSD_SERVICE_TIME = 1792;
+localparam integer RSD_RMW_RESERVE_RESET = 2;
+localparam integer RSD_IDLE_CLOSE_RESET = 64;
+localparam integer RSD_INIT_LEN_RESET = 12;
+

@@ -1,0 +1,106 @@
+#ifndef RSD_HBMC_REGS_H
+#define RSD_HBMC_REGS_H
+
+/* CONTROL AND STATUS */
+#define RSD_REG_CTRL 0x000u
+#define RSD_REG_STATUS 0x004u
+#define RSD_REG_ERROR 0x008u
+#define RSD_REG_ERROR_ENABLE 0x00cu
+#define RSD_REG_DECODE_ADDR 0x010u
+#define RSD_REG_CONFIG 0x014u
+
+#define RSD_CTRL_INIT_START (1u << 0)
+#define RSD_CTRL_SR_REQ (1u << 1)
+#define RSD_CTRL_POLICY_SHIFT 2
+#define RSD_CTRL_POLICY_MASK (3u << RSD_CTRL_POLICY_SHIFT)
+#define RSD_CTRL_COUNTER_CLEAR (1u << 4)
+#define RSD_POLICY_CLOSED 0u
+#define RSD_POLICY_OPEN 1u
+#define RSD_POLICY_ADAPTIVE 2u
+
+#define RSD_STATUS_READY (1u << 0)
+#define RSD_STATUS_INIT_BUSY (1u << 1)
+#define RSD_STATUS_IN_UPDATE (1u << 2)
+#define RSD_STATUS_PC0_IN_SR (1u << 3)
+#define RSD_STATUS_PC1_IN_SR (1u << 4)
+#define RSD_STATUS_PC0_RATE_SHIFT 5
+#define RSD_STATUS_PC1_RATE_SHIFT 7
+#define RSD_STATUS_RATE_MASK 3u
+
+#define RSD_ERROR_DECODE (1u << 0)
+#define RSD_ERROR_DEBT_LIMIT (1u << 1)
+#define RSD_ERROR_AGE_CAP (1u << 2)
+#define RSD_ERROR_UPDATE_LONG (1u << 3)
+
+/* TIMING, IN 1.25 NS SLOTS, LOCKED FROM INIT_START */
+#define RSD_REG_TIMING(n) (0x040u + 4u * (n))
+#define RSD_TIMING_RCD 0
+#define RSD_TIMING_RP 1
+#define RSD_TIMING_RAS 2
+#define RSD_TIMING_RC 3
+#define RSD_TIMING_RRDS 4
+#define RSD_TIMING_RRDL 5
+#define RSD_TIMING_FAW 6
+#define RSD_TIMING_CCDL 7
+#define RSD_TIMING_RTP 8
+#define RSD_TIMING_RD2WR 9
+#define RSD_TIMING_WR2RDS 10
+#define RSD_TIMING_WR2RDL 11
+#define RSD_TIMING_WR2PRE 12
+#define RSD_TIMING_RFCPB 13
+#define RSD_TIMING_RFCAB 14
+#define RSD_TIMING_RREFD 15
+#define RSD_TIMING_XS 16
+#define RSD_TIMING_CKESR 17
+#define RSD_TIMING_MRD 18
+#define RSD_TIMING_REFI 19
+#define RSD_NUM_TIMINGS 20
+
+/* ADDRESS MAP, LOCKED FROM INIT_START */
+#define RSD_REG_MASK_PC 0x0a0u
+#define RSD_REG_MASK_BG0 0x0a4u
+#define RSD_REG_MASK_BG1 0x0a8u
+#define RSD_REG_MASK_BA0 0x0acu
+#define RSD_REG_MASK_BA1 0x0b0u
+
+/* POLICY */
+#define RSD_REG_TEMP 0x0c0u
+#define RSD_REG_SR_IDLE 0x0c4u
+#define RSD_REG_WATERMARK 0x0c8u
+#define RSD_REG_AGE_CAP 0x0ccu
+#define RSD_REG_RMW_RESERVE 0x0d0u
+#define RSD_REG_UPDATE_INTERVAL 0x0d4u
+#define RSD_REG_IDLE_CLOSE 0x0d8u
+#define RSD_REG_INIT_LEN 0x0dcu
+
+#define RSD_TEMP_2X_SHIFT 0
+#define RSD_TEMP_4X_SHIFT 8
+#define RSD_TEMP_HYST_SHIFT 16
+#define RSD_WATERMARK_HIGH_SHIFT 0
+#define RSD_WATERMARK_LOW_SHIFT 8
+
+/* INIT TABLE, LOCKED FROM INIT_START */
+#define RSD_REG_TABLE(n) (0x100u + 4u * (n))
+#define RSD_TABLE_DEPTH 32
+#define RSD_TABLE_WAIT(clocks) (((unsigned)(clocks)) & 0xffffffu)
+#define RSD_TABLE_MRS(mr, value) ((1u << 30) | (((unsigned)(mr) & 0xfu) << 8) | ((unsigned)(value) & 0xffu))
+#define RSD_TABLE_PREA (2u << 30)
+#define RSD_TABLE_REFAB (3u << 30)
+
+/* ACTIVITY COUNTERS */
+#define RSD_REG_COUNTER(pc, n) (0x200u + 0x40u * (pc) + 4u * (n))
+#define RSD_COUNTER_READS 0
+#define RSD_COUNTER_WRITES 1
+#define RSD_COUNTER_ACT 2
+#define RSD_COUNTER_PRE 3
+#define RSD_COUNTER_REFPB 4
+#define RSD_COUNTER_REFAB 5
+#define RSD_COUNTER_ROW_HITS 6
+#define RSD_COUNTER_FORWARDS 7
+#define RSD_COUNTER_MERGES 8
+#define RSD_COUNTER_RMWS 9
+#define RSD_COUNTER_TURNAROUNDS 10
+#define RSD_COUNTER_BUSY_SLOTS 11
+#define RSD_NUM_COUNTERS 12
+
+#endif

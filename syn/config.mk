@@ -1,0 +1,44 @@
+RSD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+RSD_NUM_BANKS ?= 16
+RSD_QUEUE_DEPTH ?= 8
+RSD_MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+
+export PLATFORM = asap7
+export DESIGN_NAME = rsd_hbmc
+export DESIGN_NICKNAME = rsd_hbmc
+
+# SOURCES
+# The RAM wrapper maps its arrays onto the fakeregfile macros under RSD_ASAP7_RAM.
+export VERILOG_FILES = $(addprefix $(RSD_ROOT)/,$(shell grep -E '\.v$$' $(RSD_ROOT)/rtl/rsd_hbmc.f))
+export VERILOG_INCLUDE_DIRS = $(RSD_ROOT)/rtl/include
+export VERILOG_DEFINES = -D RSD_ASAP7_RAM
+export VERILOG_TOP_PARAMS = NUM_BANKS $(RSD_NUM_BANKS) QUEUE_DEPTH $(RSD_QUEUE_DEPTH)
+export SDC_FILE = $(RSD_ROOT)/syn/rsd_hbmc.sdc
+
+# SYNTHESIS
+# Without -noabc the adders become slow ripple chains. The adder map is left
+# empty for the same reason.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+export ADDITIONAL_LEFS = $(foreach macro,$(RSD_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(RSD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
+
+# TIMING REPAIR
+# Hold is repaired with 20 ps to spare, because routing adds a few picoseconds
+# to the clock of the macros after the repair.
+export HOLD_SLACK_MARGIN = 20

@@ -1,0 +1,25 @@
+set read_args [list -f $::env(RTL_LIST) --top rsd_hbmc \
+  -G NUM_BANKS=$::env(NUM_BANKS) -G QUEUE_DEPTH=$::env(QUEUE_DEPTH)]
+
+# Macro libraries are read as black boxes for the ASAP7 RAM mapping.
+if {$::env(MACRO_LIBS) ne ""} {
+  foreach lib $::env(MACRO_LIBS) {
+    yosys read_liberty -lib $lib
+  }
+  lappend read_args -D RSD_ASAP7_RAM
+}
+
+yosys read_slang {*}$read_args
+yosys hierarchy -check -top rsd_hbmc
+yosys proc
+
+# NO LATCHES
+set latches [yosys tee -q -s result.string select -list t:\$dlatch t:\$adlatch %u t:\$dlatchsr %u %co:+\[Q\] w:* %i]
+if {[string trim $latches] ne ""} {
+  puts "ERROR: latches drive these nets:\n$latches"
+  exit 1
+}
+
+# LOOPS, UNDRIVEN AND MULTIPLY DRIVEN NETS
+yosys flatten
+yosys check -assert
