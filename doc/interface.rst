@@ -165,6 +165,10 @@ Besides the timings:
 - RD and WR go to an open bank (the row is the one opened by its last ACT). ACT and REFpb go to a closed bank.
   REFab, MRS and SRE need every bank closed. In self-refresh only SRX may be issued.
 - The bank group of tCCDL, tRRDL and tWTRL is the bank-group field alone, across stack IDs.
+- PREA waits until every open bank may be precharged and no auto-precharge or REFpb is still running.
+- REFpb needs its bank closed with tRC and tRP met and tRFCpb passed since that bank's last REFpb. tRREFD runs
+  from a REFpb to the next ACT or REFpb of any other bank.
+- tCCDS is one slot, so two column commands of one clock in different bank groups never break it.
 
 Timing set
 ~~~~~~~~~~
@@ -192,7 +196,7 @@ WR to RD, same group       13,750      11      tWL + burst + tWTRL
 WR to PRE                  22,250      18      tWL + burst + tWR, that bank
 tRFCpb                     160,000     128     REFpb and any command to that bank
 tRFCab                     350,000     280     REFab and any command
-tRREFD                     8,000       7       REFpb and REFpb or ACT to another bank
+tRREFD                     8,000       7       REFpb and the next ACT or REFpb of another bank
 tXS                        360,000     288     SRX and any command
 tCKESR                     15,000      12      SRE and SRX
 tMRD                       15,000      12      MRS and any command

@@ -100,4 +100,481 @@ module rsd_bank #(
   output wire bk_srx_ok;
   output wire bk_in_sr;
 
+  localparam integer SLOTS = RSD_NUM_SLOTS;
+  localparam integer BG_COUNT = 1 << RSD_BG_W;
+  localparam integer BG_LSB = RSD_BA_W;  // bank index is {sid, bg, ba}
+  localparam integer FAW_ACTS = 4;
+  localparam [RSD_TIMER_W-1:0] SLOTS_PER_CLOCK = 2;
+
+  // Slots still to wait, counted from slot 0 of the next clock, after a
+  // command in the given slot of this clock.
+  function [RSD_TIMER_W-1:0] slots_left;
+    input [RSD_TIMER_W-1:0] t_slots;
+    input slot;
+    reg [RSD_TIMER_W:0] sum;
+    begin
+      sum = {1'b0, t_slots} + {{RSD_TIMER_W{1'b0}}, slot};
+      // Modulo arithmetic gives the right count even when the sum carries.
+      slots_left = (sum > {1'b0, SLOTS_PER_CLOCK}) ?
+          t_slots + {{(RSD_TIMER_W - 1) {1'b0}}, slot} - SLOTS_PER_CLOCK : {RSD_TIMER_W{1'b0}};
+    end
+  endfunction
+
+  // The same command still blocks the given slot of the next clock.
+  function blocks;
+    input [RSD_TIMER_W-1:0] t_slots;
+    input slot;
+    input ready_slot;
+    begin
+      blocks = ({1'b0, t_slots} + {{RSD_TIMER_W{1'b0}}, slot}) >
+          ({1'b0, SLOTS_PER_CLOCK} + {{RSD_TIMER_W{1'b0}}, ready_slot});
+    end
+  endfunction
+
+  // ROW SLOT DECODE
+  wire row_act;
+  wire row_pre;
+  wire row_prea;
+  wire row_refpb;
+  wire row_refab;
+  wire row_mrs;
+  wire row_sre;
+  wire row_srx;
+  wire [RSD_BG_W-1:0] row_bg;
+
+  assign row_act = sc_row_valid & (sc_row_cmd == RSD_CMD_ACT);
+  assign row_pre = sc_row_valid & (sc_row_cmd == RSD_CMD_PRE);
+  assign row_prea = sc_row_valid & (sc_row_cmd == RSD_CMD_PREA);
+  assign row_refpb = sc_row_valid & (sc_row_cmd == RSD_CMD_REFPB);
+  assign row_refab = sc_row_valid & (sc_row_cmd == RSD_CMD_REFAB);
+  assign row_mrs = sc_row_valid & (sc_row_cmd == RSD_CMD_MRS);
+  assign row_sre = sc_row_valid & (sc_row_cmd == RSD_CMD_SRE);
+  assign row_srx = sc_row_valid & (sc_row_cmd == RSD_CMD_SRX);
+  assign row_bg = sc_row_bank[BG_LSB+:RSD_BG_W];
+
+  // COLUMN SLOT DECODE
+  wire [SLOTS-1:0] col_rd;
+  wire [SLOTS-1:0] col_wr;
+  wire [SLOTS*RSD_BG_W-1:0] col_bg;
+
+  genvar s;
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
+      assign col_rd[s] = sc_col_valid[s] & ~sc_col_write[s];
+      assign col_wr[s] = sc_col_valid[s] & sc_col_write[s];
+      assign col_bg[s*RSD_BG_W+:RSD_BG_W] = sc_col_bank[s*RSD_BANK_W+BG_LSB+:RSD_BG_W];
+    end
+  endgenerate
+
+  // SHARED LOAD VALUES
+  wire [RSD_TIMER_W-1:0] rc_slots;
+  wire rc_block;
+  wire [RSD_TIMER_W-1:0] ras_slots;
+  wire ras_block;
+  wire [RSD_TIMER_W-1:0] rcd_slots;
+  wire [SLOTS-1:0] rcd_block;
+  wire [RSD_TIMER_W-1:0] rp_slots;
+  wire rp_block;
+  wire [RSD_TIMER_W-1:0] rfcpb_slots;
+  wire rfcpb_block;
+  wire [SLOTS*RSD_TIMER_W-1:0] rtp_slots;
+  wire [SLOTS-1:0] rtp_block;
+  wire [SLOTS*RSD_TIMER_W-1:0] wrpre_slots;
+  wire [SLOTS-1:0] wrpre_block;
+  wire [SLOTS*RSD_TIMER_W-1:0] ccdl_slots;
+  wire [SLOTS*SLOTS-1:0] ccdl_block;  // [command slot * SLOTS + ready slot]
+  wire [SLOTS*RSD_TIMER_W-1:0] wtrl_slots;
+  wire [SLOTS*SLOTS-1:0] wtrl_block;
+  wire [SLOTS*RSD_TIMER_W-1:0] wtrs_slots;
+  wire [SLOTS*SLOTS-1:0] wtrs_block;
+  wire [SLOTS*RSD_TIMER_W-1:0] rtw_slots;
+  wire [SLOTS*SLOTS-1:0] rtw_block;
+
+  assign rc_slots = slots_left(cfg_t_rc, 1'b0);
+  assign rc_block = blocks(cfg_t_rc, 1'b0, 1'b0);
+  assign ras_slots = slots_left(cfg_t_ras, 1'b0);
+  assign ras_block = blocks(cfg_t_ras, 1'b0, 1'b0);
+  assign rp_slots = slots_left(cfg_t_rp, 1'b0);
+  assign rp_block = blocks(cfg_t_rp, 1'b0, 1'b0);
+  assign rfcpb_slots = slots_left(cfg_t_rfcpb, 1'b0);
+  assign rfcpb_block = blocks(cfg_t_rfcpb, 1'b0, 1'b0);
+  assign rcd_slots = slots_left(cfg_t_rcd, 1'b0);
+
+  genvar k;
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_load
+      assign rcd_block[s] = blocks(cfg_t_rcd, 1'b0, s[0]);
+      assign rtp_slots[s*RSD_TIMER_W+:RSD_TIMER_W] = slots_left(cfg_t_rtp, s[0]);
+      assign rtp_block[s] = blocks(cfg_t_rtp, s[0], 1'b0);
+      assign wrpre_slots[s*RSD_TIMER_W+:RSD_TIMER_W] = slots_left(cfg_t_wr2pre, s[0]);
+      assign wrpre_block[s] = blocks(cfg_t_wr2pre, s[0], 1'b0);
+      assign ccdl_slots[s*RSD_TIMER_W+:RSD_TIMER_W] = slots_left(cfg_t_ccdl, s[0]);
+      assign wtrl_slots[s*RSD_TIMER_W+:RSD_TIMER_W] = slots_left(cfg_t_wr2rdl, s[0]);
+      assign wtrs_slots[s*RSD_TIMER_W+:RSD_TIMER_W] = slots_left(cfg_t_wr2rds, s[0]);
+      assign rtw_slots[s*RSD_TIMER_W+:RSD_TIMER_W] = slots_left(cfg_t_rd2wr, s[0]);
+      for (k = 0; k < SLOTS; k = k + 1) begin : g_ready
+        assign ccdl_block[s*SLOTS+k] = blocks(cfg_t_ccdl, s[0], k[0]);
+        assign wtrl_block[s*SLOTS+k] = blocks(cfg_t_wr2rdl, s[0], k[0]);
+        assign wtrs_block[s*SLOTS+k] = blocks(cfg_t_wr2rds, s[0], k[0]);
+        assign rtw_block[s*SLOTS+k]  = blocks(cfg_t_rd2wr, s[0], k[0]);
+      end
+    end
+  endgenerate
+
+  // SELF-REFRESH STATE
+  reg  in_sr_q;
+  wire in_sr_next;
+
+  assign in_sr_next = (in_sr_q | row_sre) & ~row_srx;
+  assign bk_in_sr   = in_sr_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_sr_q <= 1'b0;
+    end else begin
+      in_sr_q <= in_sr_next;
+    end
+  end
+
+  // CHANNEL TIMERS
+  // Timer counts that feed no other timer.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RSD_TIMER_W-1:0] block_count;
+  wire [RSD_TIMER_W-1:0] rrds_count;
+  wire [RSD_TIMER_W-1:0] rrefd_count;
+  wire [RSD_TIMER_W-1:0] ckesr_count;
+  wire [RSD_TIMER_W-1:0] rtw_count;
+  wire [RSD_TIMER_W-1:0] wtrs_count;
+  wire [BG_COUNT*RSD_TIMER_W-1:0] bg_col_count;
+  wire [BG_COUNT*RSD_TIMER_W-1:0] bg_wtr_count;
+  wire [BG_COUNT*RSD_TIMER_W-1:0] bg_rrd_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // One timer holds every command back after REFab, MRS and SRX.
+  wire block_load_valid;
+  wire [RSD_TIMER_W-1:0] block_load_slots;
+  wire [SLOTS-1:0] block_load_block;
+  wire [SLOTS-1:0] block_ready;
+  wire [SLOTS-1:0] channel_col_ready;
+  wire channel_row_ready;
+
+  assign block_load_valid = row_refab | row_mrs | row_srx;
+  assign block_load_slots = row_refab ? slots_left(
+      cfg_t_rfcab, 1'b0
+  ) : row_mrs ? slots_left(
+      cfg_t_mrd, 1'b0
+  ) : slots_left(
+      cfg_t_xs, 1'b0
+  );
+
+  generate
+    for (k = 0; k < SLOTS; k = k + 1) begin : g_block
+      assign block_load_block[k] = row_refab ? blocks(
+          cfg_t_rfcab, 1'b0, k[0]
+      ) : row_mrs ? blocks(
+          cfg_t_mrd, 1'b0, k[0]
+      ) : blocks(
+          cfg_t_xs, 1'b0, k[0]
+      );
+    end
+  endgenerate
+
+  rsd_bank_timer #(
+      .TIMER_W(RSD_TIMER_W),
+      .READY_SLOTS(SLOTS)
+  ) u_block_timer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load_valid(block_load_valid),
+      .load_slots(block_load_slots),
+      .load_block(block_load_block),
+      .count_next(block_count),
+      .ready(block_ready)
+  );
+
+  assign channel_row_ready = block_ready[0] & ~in_sr_next;
+  assign channel_col_ready = block_ready & {SLOTS{~in_sr_next}};
+
+  // tCKESR before SRX
+  wire ckesr_ready;
+
+  rsd_bank_timer #(
+      .TIMER_W(RSD_TIMER_W),
+      .READY_SLOTS(1)
+  ) u_ckesr_timer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load_valid(row_sre),
+      .load_slots(slots_left(cfg_t_ckesr, 1'b0)),
+      .load_block(blocks(cfg_t_ckesr, 1'b0, 1'b0)),
+      .count_next(ckesr_count),
+      .ready(ckesr_ready)
+  );
+
+  // tRRDS between any two ACTs
+  wire rrds_ready;
+
+  rsd_bank_timer #(
+      .TIMER_W(RSD_TIMER_W),
+      .READY_SLOTS(1)
+  ) u_rrds_timer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load_valid(row_act),
+      .load_slots(slots_left(cfg_t_rrds, 1'b0)),
+      .load_block(blocks(cfg_t_rrds, 1'b0, 1'b0)),
+      .count_next(rrds_count),
+      .ready(rrds_ready)
+  );
+
+  // tRREFD from a REFpb to an ACT or REFpb of another bank
+  wire rrefd_ready;
+  reg [NUM_BANKS-1:0] refpb_last_q;  // bank of the last REFpb
+  wire [NUM_BANKS-1:0] refpb_last;
+
+  rsd_bank_timer #(
+      .TIMER_W(RSD_TIMER_W),
+      .READY_SLOTS(1)
+  ) u_rrefd_timer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load_valid(row_refpb),
+      .load_slots(slots_left(cfg_t_rrefd, 1'b0)),
+      .load_block(blocks(cfg_t_rrefd, 1'b0, 1'b0)),
+      .count_next(rrefd_count),
+      .ready(rrefd_ready)
+  );
+
+  // READ TO WRITE AND SHORT WRITE TO READ
+  // With two reads or two writes in one clock the slot-1 command sets the
+  // later limit.
+  wire rtw_load_slot;
+  wire wtrs_load_slot;
+  wire [SLOTS-1:0] rtw_ready;
+  wire [SLOTS-1:0] wtrs_ready;
+
+  assign rtw_load_slot  = col_rd[1];
+  assign wtrs_load_slot = col_wr[1];
+
+  rsd_bank_timer #(
+      .TIMER_W(RSD_TIMER_W),
+      .READY_SLOTS(SLOTS)
+  ) u_rtw_timer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load_valid(|col_rd),
+      .load_slots(rtw_slots[rtw_load_slot*RSD_TIMER_W+:RSD_TIMER_W]),
+      .load_block(rtw_block[rtw_load_slot*SLOTS+:SLOTS]),
+      .count_next(rtw_count),
+      .ready(rtw_ready)
+  );
+
+  rsd_bank_timer #(
+      .TIMER_W(RSD_TIMER_W),
+      .READY_SLOTS(SLOTS)
+  ) u_wtrs_timer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load_valid(|col_wr),
+      .load_slots(wtrs_slots[wtrs_load_slot*RSD_TIMER_W+:RSD_TIMER_W]),
+      .load_block(wtrs_block[wtrs_load_slot*SLOTS+:SLOTS]),
+      .count_next(wtrs_count),
+      .ready(wtrs_ready)
+  );
+
+  // FOUR-ACTIVATE WINDOW
+  // Each stage holds the slots until one of the last four ACTs leaves the
+  // window, newest first. A fifth ACT needs the oldest one gone.
+  reg [RSD_TIMER_W-1:0] faw_q[0:FAW_ACTS-1];
+  wire [RSD_TIMER_W-1:0] faw_aged[0:FAW_ACTS-1];
+  wire faw_ready;
+
+  genvar f;
+  generate
+    for (f = 0; f < FAW_ACTS; f = f + 1) begin : g_faw
+      assign faw_aged[f] = (faw_q[f] > SLOTS_PER_CLOCK) ? faw_q[f] - SLOTS_PER_CLOCK :
+          {RSD_TIMER_W{1'b0}};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          faw_q[f] <= {RSD_TIMER_W{1'b0}};
+        end else if (row_act) begin
+          faw_q[f] <= (f == 0) ? slots_left(cfg_t_faw, 1'b0) : faw_aged[(f+FAW_ACTS-1)%FAW_ACTS];
+        end else begin
+          faw_q[f] <= faw_aged[f];
+        end
+      end
+    end
+  endgenerate
+
+  assign faw_ready = row_act ? (faw_q[FAW_ACTS-2] <= SLOTS_PER_CLOCK) :
+      (faw_q[FAW_ACTS-1] <= SLOTS_PER_CLOCK);
+
+  // BANK-GROUP TIMERS
+  // The bank group is the bg field alone, so banks of every SID share it.
+  wire [BG_COUNT*SLOTS-1:0] bg_col_ready;
+  wire [BG_COUNT*SLOTS-1:0] bg_wtr_ready;
+  wire [BG_COUNT-1:0] bg_rrd_ready;
+
+  genvar g;
+  generate
+    for (g = 0; g < BG_COUNT; g = g + 1) begin : g_bg
+      wire [SLOTS-1:0] col_hit;
+      wire [SLOTS-1:0] wr_hit;
+      wire col_slot;
+      wire wr_slot;
+
+      for (s = 0; s < SLOTS; s = s + 1) begin : g_hit
+        assign col_hit[s] = sc_col_valid[s] & (col_bg[s*RSD_BG_W+:RSD_BG_W] == g);
+        assign wr_hit[s]  = col_wr[s] & (col_bg[s*RSD_BG_W+:RSD_BG_W] == g);
+      end
+
+      assign col_slot = col_hit[1];
+      assign wr_slot  = wr_hit[1];
+
+      rsd_bank_timer #(
+          .TIMER_W(RSD_TIMER_W),
+          .READY_SLOTS(SLOTS)
+      ) u_col_timer (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load_valid(|col_hit),
+          .load_slots(ccdl_slots[col_slot*RSD_TIMER_W+:RSD_TIMER_W]),
+          .load_block(ccdl_block[col_slot*SLOTS+:SLOTS]),
+          .count_next(bg_col_count[g*RSD_TIMER_W+:RSD_TIMER_W]),
+          .ready(bg_col_ready[g*SLOTS+:SLOTS])
+      );
+
+      rsd_bank_timer #(
+          .TIMER_W(RSD_TIMER_W),
+          .READY_SLOTS(SLOTS)
+      ) u_wtr_timer (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load_valid(|wr_hit),
+          .load_slots(wtrl_slots[wr_slot*RSD_TIMER_W+:RSD_TIMER_W]),
+          .load_block(wtrl_block[wr_slot*SLOTS+:SLOTS]),
+          .count_next(bg_wtr_count[g*RSD_TIMER_W+:RSD_TIMER_W]),
+          .ready(bg_wtr_ready[g*SLOTS+:SLOTS])
+      );
+
+      rsd_bank_timer #(
+          .TIMER_W(RSD_TIMER_W),
+          .READY_SLOTS(1)
+      ) u_rrd_timer (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load_valid(row_act & (row_bg == g)),
+          .load_slots(slots_left(cfg_t_rrdl, 1'b0)),
+          .load_block(blocks(cfg_t_rrdl, 1'b0, 1'b0)),
+          .count_next(bg_rrd_count[g*RSD_TIMER_W+:RSD_TIMER_W]),
+          .ready(bg_rrd_ready[g])
+      );
+    end
+  endgenerate
+
+  // BANKS
+  wire [NUM_BANKS-1:0] bank_act_ready;
+  wire [NUM_BANKS-1:0] bank_pre_ready;
+  wire [NUM_BANKS-1:0] bank_refresh_busy;
+  wire [NUM_BANKS-1:0] bank_idle;
+  wire act_channel_ready;
+  wire [SLOTS-1:0] rd_channel_ready;
+  wire [SLOTS-1:0] wr_channel_ready;
+
+  assign act_channel_ready = channel_row_ready & rrds_ready & faw_ready;
+  assign rd_channel_ready  = channel_col_ready & wtrs_ready;
+  assign wr_channel_ready  = channel_col_ready & rtw_ready;
+
+  genvar b;
+  generate
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_bank
+      localparam [RSD_BANK_W-1:0] BANK = b;
+      localparam integer BG = (b >> BG_LSB) % BG_COUNT;
+
+      wire row_hit;
+      wire [SLOTS-1:0] col_hit;
+      wire col_slot;
+      wire [SLOTS-1:0] col_ready;
+
+      assign row_hit = sc_row_bank == BANK;
+
+      for (s = 0; s < SLOTS; s = s + 1) begin : g_hit
+        assign col_hit[s] = sc_col_valid[s] & (sc_col_bank[s*RSD_BANK_W+:RSD_BANK_W] == BANK);
+      end
+
+      assign col_slot = col_hit[1];
+
+      rsd_bank_entry #(
+          .ROW_W  (ROW_W),
+          .TIMER_W(RSD_TIMER_W)
+      ) u_entry (
+          .clk(clk),
+          .rst_n(rst_n),
+          .cmd_act(row_act & row_hit),
+          .cmd_pre(row_pre & row_hit),
+          .cmd_prea(row_prea),
+          .cmd_refpb(row_refpb & row_hit),
+          .cmd_col(|col_hit),
+          .cmd_col_write(sc_col_write[col_slot]),
+          .cmd_col_ap(sc_col_ap[col_slot]),
+          .cmd_col_slot(col_slot),
+          .cmd_row(sc_row_row),
+          .t_rp(cfg_t_rp),
+          .rc_slots(rc_slots),
+          .rc_block(rc_block),
+          .ras_slots(ras_slots),
+          .ras_block(ras_block),
+          .rcd_slots(rcd_slots),
+          .rcd_block(rcd_block),
+          .rp_slots(rp_slots),
+          .rp_block(rp_block),
+          .rfcpb_slots(rfcpb_slots),
+          .rfcpb_block(rfcpb_block),
+          .rtp_slots(rtp_slots),
+          .rtp_block(rtp_block),
+          .wrpre_slots(wrpre_slots),
+          .wrpre_block(wrpre_block),
+          .open_next(bk_open[b]),
+          .row_next(bk_row[b*ROW_W+:ROW_W]),
+          .act_ready(bank_act_ready[b]),
+          .pre_ready(bank_pre_ready[b]),
+          .col_ready(col_ready),
+          .refresh_busy(bank_refresh_busy[b])
+      );
+
+      // FLAGS
+      assign bank_idle[b] = ~bk_open[b] & bank_act_ready[b];
+      assign refpb_last[b] = row_refpb ? row_hit : refpb_last_q[b];
+      assign bk_act_ok[b] = bank_idle[b] & act_channel_ready & bg_rrd_ready[BG] &
+          (rrefd_ready | refpb_last[b]);
+      assign bk_refpb_ok[b] = bank_idle[b] & channel_row_ready & (rrefd_ready | refpb_last[b]);
+      assign bk_pre_ok[b] = bk_open[b] & bank_pre_ready[b] & channel_row_ready;
+
+      for (s = 0; s < SLOTS; s = s + 1) begin : g_col_ok
+        assign bk_rd_ok[s*NUM_BANKS+b] = bk_open[b] & col_ready[s] & rd_channel_ready[s] &
+            bg_col_ready[BG*SLOTS+s] & bg_wtr_ready[BG*SLOTS+s];
+        assign bk_wr_ok[s*NUM_BANKS+b] = bk_open[b] & col_ready[s] & wr_channel_ready[s] &
+            bg_col_ready[BG*SLOTS+s];
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refpb_last_q <= {NUM_BANKS{1'b0}};
+    end else begin
+      refpb_last_q <= refpb_last;
+    end
+  end
+
+  // ALL-BANK COMMANDS
+  // PREA also waits for pending auto-precharges and running per-bank
+  // refreshes, because it would cut either short.
+  assign bk_prea_ok  = channel_row_ready & (&(bank_pre_ready & ~bank_refresh_busy));
+  assign bk_refab_ok = channel_row_ready & (&bank_idle);
+  assign bk_mrs_ok   = channel_row_ready & (&bank_idle);
+  assign bk_sre_ok   = channel_row_ready & (&bank_idle);
+  assign bk_srx_ok   = in_sr_next & block_ready[0] & ckesr_ready;
+
 endmodule

@@ -46,7 +46,7 @@ localparam integer RSD_TWR2PRE_PS = RSD_TWL_PS + RSD_TBURST_PS + RSD_TWR_PS;
 // REFRESH AND POWER
 // tRFCpb of HBM3 devices of 16 Gb per channel.
 localparam integer RSD_TRFCPB_PS = 160000;
-// Minimum spacing of per-bank refreshes to different banks.
+// Minimum spacing from a per-bank refresh to an ACT or refresh of another bank.
 localparam integer RSD_TRREFD_PS = 8000;
 // Self-refresh exit to the first valid command is tRFCab plus 10 ns.
 localparam integer RSD_TXS_PS = RSD_TRFCAB_PS + 10000;

@@ -1,0 +1,190 @@
+// Open row and timers of one bank.
+module rsd_bank_entry #(
+    parameter integer ROW_W   = 15,
+    parameter integer TIMER_W = 9
+) (
+    clk,
+    rst_n,
+    cmd_act,
+    cmd_pre,
+    cmd_prea,
+    cmd_refpb,
+    cmd_col,
+    cmd_col_write,
+    cmd_col_ap,
+    cmd_col_slot,
+    cmd_row,
+    t_rp,
+    rc_slots,
+    rc_block,
+    ras_slots,
+    ras_block,
+    rcd_slots,
+    rcd_block,
+    rp_slots,
+    rp_block,
+    rfcpb_slots,
+    rfcpb_block,
+    rtp_slots,
+    rtp_block,
+    wrpre_slots,
+    wrpre_block,
+    open_next,
+    row_next,
+    act_ready,
+    pre_ready,
+    col_ready,
+    refresh_busy
+);
+
+  localparam integer SLOTS = 2;
+
+  input wire clk;
+  input wire rst_n;
+
+  // COMMANDS TO THIS BANK THIS CLOCK
+  input wire cmd_act;
+  input wire cmd_pre;
+  input wire cmd_prea;
+  input wire cmd_refpb;
+  input wire cmd_col;
+  input wire cmd_col_write;
+  input wire cmd_col_ap;
+  input wire cmd_col_slot;
+  input wire [ROW_W-1:0] cmd_row;
+
+  // LOAD VALUES SHARED BY ALL BANKS
+  input wire [TIMER_W-1:0] t_rp;
+  input wire [TIMER_W-1:0] rc_slots;
+  input wire rc_block;
+  input wire [TIMER_W-1:0] ras_slots;
+  input wire ras_block;
+  input wire [TIMER_W-1:0] rcd_slots;
+  input wire [SLOTS-1:0] rcd_block;
+  input wire [TIMER_W-1:0] rp_slots;
+  input wire rp_block;
+  input wire [TIMER_W-1:0] rfcpb_slots;
+  input wire rfcpb_block;
+  input wire [SLOTS*TIMER_W-1:0] rtp_slots;  // [slot]
+  input wire [SLOTS-1:0] rtp_block;
+  input wire [SLOTS*TIMER_W-1:0] wrpre_slots;
+  input wire [SLOTS-1:0] wrpre_block;
+
+  // STATE AFTER THIS CLOCK
+  output wire open_next;
+  output wire [ROW_W-1:0] row_next;
+  output wire act_ready;  // ACT and REFpb timing
+  output wire pre_ready;  // PRE timing, or internal precharge done
+  output wire [SLOTS-1:0] col_ready;  // tRCD per slot
+  output wire refresh_busy;
+
+  reg open_q;
+  reg [ROW_W-1:0] row_q;
+  reg refresh_q;
+
+  wire close;
+  wire pre_any;
+  wire [TIMER_W-1:0] col_pre_slots;
+  wire col_pre_block;
+
+  wire pre_load_valid;
+  wire [TIMER_W-1:0] pre_load_slots;
+  wire pre_load_block;
+  wire [TIMER_W-1:0] pre_count_next;
+
+  wire act_load_valid;
+  wire [TIMER_W-1:0] act_load_slots;
+  wire act_load_block;
+  // Only the precharge timer's next count feeds another timer.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TIMER_W-1:0] act_count_next;
+  wire [TIMER_W-1:0] rcd_count_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [TIMER_W:0] autopre_sum;
+  wire [TIMER_W-1:0] autopre_slots;
+  wire autopre_block;
+
+  // ROW STATE
+  assign pre_any = cmd_pre | (cmd_prea & open_q);
+  assign close = pre_any | (cmd_col & cmd_col_ap);
+  assign open_next = cmd_act | (open_q & ~close);
+  assign row_next = cmd_act ? cmd_row : row_q;
+
+  // PRECHARGE TIMER
+  assign col_pre_slots = cmd_col_write ? wrpre_slots[cmd_col_slot*TIMER_W+:TIMER_W] :
+      rtp_slots[cmd_col_slot*TIMER_W+:TIMER_W];
+  assign col_pre_block = cmd_col_write ? wrpre_block[cmd_col_slot] : rtp_block[cmd_col_slot];
+  assign pre_load_valid = cmd_act | cmd_col;
+  assign pre_load_slots = cmd_act ? ras_slots : col_pre_slots;
+  assign pre_load_block = cmd_act ? ras_block : col_pre_block;
+
+  rsd_bank_timer #(
+      .TIMER_W(TIMER_W),
+      .READY_SLOTS(1)
+  ) u_pre_timer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load_valid(pre_load_valid),
+      .load_slots(pre_load_slots),
+      .load_block(pre_load_block),
+      .count_next(pre_count_next),
+      .ready(pre_ready)
+  );
+
+  // ACTIVATE TIMER
+  // Auto-precharge starts inside the device once the precharge timer runs
+  // out, so the next ACT waits that long plus tRP. The sum saturates.
+  assign autopre_sum = {1'b0, pre_count_next} + {1'b0, t_rp};
+  assign autopre_slots = autopre_sum[TIMER_W] ? {TIMER_W{1'b1}} : autopre_sum[TIMER_W-1:0];
+  assign autopre_block = ~pre_ready | (t_rp != {TIMER_W{1'b0}});
+
+  assign act_load_valid = cmd_act | pre_any | cmd_refpb | (cmd_col & cmd_col_ap);
+  assign act_load_slots = cmd_act ? rc_slots : pre_any ? rp_slots : cmd_refpb ? rfcpb_slots :
+      autopre_slots;
+  assign act_load_block = cmd_act ? rc_block : pre_any ? rp_block : cmd_refpb ? rfcpb_block :
+      autopre_block;
+
+  rsd_bank_timer #(
+      .TIMER_W(TIMER_W),
+      .READY_SLOTS(1)
+  ) u_act_timer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load_valid(act_load_valid),
+      .load_slots(act_load_slots),
+      .load_block(act_load_block),
+      .count_next(act_count_next),
+      .ready(act_ready)
+  );
+
+  // COLUMN TIMER
+  rsd_bank_timer #(
+      .TIMER_W(TIMER_W),
+      .READY_SLOTS(SLOTS)
+  ) u_rcd_timer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load_valid(cmd_act),
+      .load_slots(rcd_slots),
+      .load_block(rcd_block),
+      .count_next(rcd_count_next),
+      .ready(col_ready)
+  );
+
+  // REFRESH IN PROGRESS
+  assign refresh_busy = (cmd_refpb | refresh_q) & ~act_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+      row_q <= {ROW_W{1'b0}};
+      refresh_q <= 1'b0;
+    end else begin
+      open_q <= open_next;
+      row_q <= row_next;
+      refresh_q <= refresh_busy;
+    end
+  end
+
+endmodule

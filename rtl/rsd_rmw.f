@@ -1,0 +1,1 @@
+rtl/rsd_rmw.v
