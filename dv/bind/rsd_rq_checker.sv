@@ -1,0 +1,391 @@
+// Assertions on the handshakes, FIFOs, ordering and invariants of rsd_rq.
+module rsd_rq_checker #(
+    parameter int NUM_BANKS = 48,
+    parameter int QUEUE_DEPTH = 32,
+    parameter int ROW_W = 15
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic rq_rd_ready,
+    input logic [$clog2(QUEUE_DEPTH)-1:0] rq_rd_entry,
+    input logic rd_take,
+    input logic wr_take,
+    input logic wr_merge,
+    input logic [$clog2(QUEUE_DEPTH)-1:0] wr_entry,
+    input logic [$clog2(QUEUE_DEPTH)-1:0] merge_entry,
+    input logic [QUEUE_DEPTH-1:0] merge_vector,
+    input logic rq_wr_ready,
+    input logic rmw_take,
+    input logic rq_rmw_ready,
+    input logic [$clog2(QUEUE_DEPTH)-1:0] rq_rmw_rentry,
+    input logic [$clog2(QUEUE_DEPTH)-1:0] rmw_alloc_wentry,
+    input logic [QUEUE_DEPTH-1:0] rd_valid,
+    input logic [QUEUE_DEPTH-1:0] rd_rmw,
+    input logic [QUEUE_DEPTH-1:0] wr_valid,
+    input logic [QUEUE_DEPTH-1:0] wr_free,
+    input logic [QUEUE_DEPTH-1:0] wr_rmw_open,
+    input logic [QUEUE_DEPTH*(3+$clog2(QUEUE_DEPTH))-1:0] wr_owed,
+    input logic [QUEUE_DEPTH*8-1:0] rd_bank,
+    input logic [QUEUE_DEPTH*ROW_W-1:0] rd_row,
+    input logic [QUEUE_DEPTH*3-1:0] rd_chunk,
+    input logic [QUEUE_DEPTH*4-1:0] rd_pend,
+    input logic [QUEUE_DEPTH*4-1:0] rd_forward,
+    input logic [QUEUE_DEPTH*4*$clog2(QUEUE_DEPTH)-1:0] rd_src,
+    input logic [QUEUE_DEPTH*8-1:0] wr_bank,
+    input logic [QUEUE_DEPTH*ROW_W-1:0] wr_row,
+    input logic [QUEUE_DEPTH*3-1:0] wr_chunk,
+    input logic [QUEUE_DEPTH*4-1:0] wr_pend,
+    input logic [3:0] axi_wr_mask,
+    input logic [3:0] rmw_mask,
+    input logic [QUEUE_DEPTH-1:0] rq_rd_done,
+    input logic [QUEUE_DEPTH-1:0] rq_rmw_done,
+    input logic axi_drain_valid,
+    input logic [$clog2(QUEUE_DEPTH)-1:0] axi_drain_entry,
+    input logic rq_drain_grant,
+    input logic axi_free_valid,
+    input logic [$clog2(QUEUE_DEPTH)-1:0] axi_free_entry,
+    input logic rmw_copy_valid,
+    input logic [$clog2(QUEUE_DEPTH)-1:0] rmw_copy_rentry,
+    input logic [$clog2(QUEUE_DEPTH)-1:0] rmw_copy_wentry,
+    input logic fill_valid,
+    input logic [QUEUE_DEPTH*4-1:0] rq_rd_issue,
+    input logic [QUEUE_DEPTH*4-1:0] rq_wr_issue,
+    input logic [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rq_rd_older,
+    input logic [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rq_wr_older,
+    input logic [1:0] sc_col_valid,
+    input logic [1:0] sc_col_write,
+    input logic [2*$clog2(QUEUE_DEPTH)-1:0] sc_col_entry,
+    input logic [3:0] sc_col_pos,
+    input logic [1:0] rq_wdata_valid,
+    input logic [1:0] phy_rdata_valid,
+    input logic [5:0] ret_count,
+    input logic [1:0] ret_head,
+    input logic [3:0] copy_done,
+    input logic [4*$clog2(QUEUE_DEPTH)-1:0] copy_src,
+    input logic [3:0] copy_engine_busy,
+    input logic [4*$clog2(QUEUE_DEPTH)-1:0] copy_engine_src,
+    input logic [1:0] decide_valid,
+    input logic [8-1:0] decide_forward,
+    input logic [8*$clog2(QUEUE_DEPTH)-1:0] decide_src
+);
+
+  localparam int ENTRY_W = $clog2(QUEUE_DEPTH);
+  localparam int COLS = 4;
+  localparam int OWED_W = ENTRY_W + 3;
+  localparam int FIFO_DEPTH = 32;
+  localparam int BANK_W = 6;
+
+  // ACCEPTANCE ORDER
+  // Every accepted chunk gets a sequence number. A write is older than a read
+  // of the same clock, and an RMW read takes its write's number.
+  longint sequence_q;
+  longint rd_seq[QUEUE_DEPTH][COLS];
+  longint wr_seq[QUEUE_DEPTH][COLS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sequence_q <= 0;
+    end else begin
+      automatic longint next = sequence_q;
+      automatic int target = wr_merge ? merge_entry : wr_entry;
+      if (wr_take || wr_merge) begin
+        for (int column = 0; column < COLS; column++) begin
+          if (axi_wr_mask[column]) wr_seq[target][column] <= next;
+        end
+        next++;
+      end
+      if (rd_take) begin
+        for (int column = 0; column < COLS; column++) rd_seq[rq_rd_entry][column] <= next;
+        next++;
+      end
+      if (rmw_take) begin
+        for (int column = 0; column < COLS; column++)
+        rd_seq[rq_rmw_rentry][column] <= wr_seq[rmw_alloc_wentry][column];
+      end
+      sequence_q <= next;
+    end
+  end
+
+  function automatic bit same_chunk_rw(int read, int write);
+    return rd_bank[read*BANK_W+:BANK_W] == wr_bank[write*BANK_W+:BANK_W] &&
+        rd_row[read*ROW_W+:ROW_W] == wr_row[write*ROW_W+:ROW_W] &&
+        rd_chunk[read*3+:3] == wr_chunk[write*3+:3];
+  endfunction
+
+  function automatic bit same_chunk_ww(int write, int other);
+    return wr_bank[write*BANK_W+:BANK_W] == wr_bank[other*BANK_W+:BANK_W] &&
+        wr_row[write*ROW_W+:ROW_W] == wr_row[other*ROW_W+:ROW_W] &&
+        wr_chunk[write*3+:3] == wr_chunk[other*3+:3];
+  endfunction
+
+  // HAZARD RULES ON EVERY GRANT
+  logic [1:0] order_violation;
+  logic [1:0] forwarded_read_issued;
+
+  always_comb begin
+    order_violation = '0;
+    forwarded_read_issued = '0;
+    for (int slot = 0; slot < 2; slot++) begin
+      automatic int entry = sc_col_entry[slot*ENTRY_W+:ENTRY_W];
+      automatic int pos = sc_col_pos[slot*2+:2];
+      if (sc_col_valid[slot] && sc_col_write[slot]) begin
+        for (int read = 0; read < QUEUE_DEPTH; read++) begin
+          if (rd_valid[read] && rd_pend[read*COLS+pos] && same_chunk_rw(
+                  read, entry
+              ) && rd_seq[read][pos] < wr_seq[entry][pos])
+            order_violation[slot] = 1'b1;
+        end
+        for (int other = 0; other < QUEUE_DEPTH; other++) begin
+          if (other != entry && wr_valid[other] && wr_pend[other*COLS+pos] && same_chunk_ww(
+                  entry, other
+              ) && wr_seq[other][pos] < wr_seq[entry][pos])
+            order_violation[slot] = 1'b1;
+        end
+      end
+      if (sc_col_valid[slot] && !sc_col_write[slot]) begin
+        for (int write = 0; write < QUEUE_DEPTH; write++) begin
+          if (wr_valid[write] && wr_pend[write*COLS+pos] && same_chunk_rw(
+                  entry, write
+              ) && wr_seq[write][pos] < rd_seq[entry][pos])
+            order_violation[slot] = 1'b1;
+        end
+        forwarded_read_issued[slot] = rd_forward[entry*COLS+pos];
+      end
+    end
+  end
+
+  // GRANTS OF ISSUABLE COLUMNS
+  // The scheduler sees entry state one or two clocks late.
+  logic [QUEUE_DEPTH*COLS-1:0] rd_issue_q1;
+  logic [QUEUE_DEPTH*COLS-1:0] rd_issue_q2;
+  logic [QUEUE_DEPTH*COLS-1:0] wr_issue_q1;
+  logic [QUEUE_DEPTH*COLS-1:0] wr_issue_q2;
+  logic [1:0] grant_stale_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_issue_q1 <= '0;
+      rd_issue_q2 <= '0;
+      wr_issue_q1 <= '0;
+      wr_issue_q2 <= '0;
+    end else begin
+      rd_issue_q1 <= rq_rd_issue;
+      rd_issue_q2 <= rd_issue_q1;
+      wr_issue_q1 <= rq_wr_issue;
+      wr_issue_q2 <= wr_issue_q1;
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < 2; slot++) begin
+      automatic int index = sc_col_entry[slot*ENTRY_W+:ENTRY_W] * COLS + sc_col_pos[slot*2+:2];
+      grant_stale_ok[slot] = sc_col_write[slot] ? (wr_issue_q1[index] || wr_issue_q2[index]) :
+          (rd_issue_q1[index] || rd_issue_q2[index]);
+    end
+  end
+
+  // OWED COPIES
+  logic owed_underflow;
+  logic freed_with_copy;
+
+  always_comb begin
+    owed_underflow  = 1'b0;
+    freed_with_copy = 1'b0;
+    for (int write = 0; write < QUEUE_DEPTH; write++) begin
+      automatic int up = 0;
+      automatic int down = 0;
+      for (int index = 0; index < 2 * COLS; index++) begin
+        if (decide_valid[index/COLS] && decide_forward[index] && decide_src[index*ENTRY_W+:ENTRY_W] == write)
+          up++;
+      end
+      for (int position = 0; position < COLS; position++) begin
+        if (copy_done[position] && copy_src[position*ENTRY_W+:ENTRY_W] == write) down++;
+        if (wr_free[write] && copy_engine_busy[position] && copy_engine_src[position*ENTRY_W+:ENTRY_W] == write)
+          freed_with_copy = 1'b1;
+      end
+      if (down > up + int'(wr_owed[write*OWED_W+:OWED_W])) owed_underflow = 1'b1;
+      for (int read = 0; read < QUEUE_DEPTH; read++) begin
+        for (int column = 0; column < COLS; column++) begin
+          if (wr_free[write] && rd_valid[read] && rd_forward[read*COLS+column] &&
+              rd_src[(read*COLS+column)*ENTRY_W+:ENTRY_W] == write)
+            freed_with_copy = 1'b1;
+        end
+      end
+    end
+  end
+
+  // AGE MATRICES
+  logic age_matrix_bad;
+
+  always_comb begin
+    age_matrix_bad = 1'b0;
+    for (int row = 0; row < QUEUE_DEPTH; row++) begin
+      for (int column = 0; column < QUEUE_DEPTH; column++) begin
+        if (row != column && rd_valid[row] && rd_valid[column] &&
+            rq_rd_older[row*QUEUE_DEPTH+column] == rq_rd_older[column*QUEUE_DEPTH+row])
+          age_matrix_bad = 1'b1;
+        if (row != column && wr_valid[row] && wr_valid[column] &&
+            rq_wr_older[row*QUEUE_DEPTH+column] == rq_wr_older[column*QUEUE_DEPTH+row])
+          age_matrix_bad = 1'b1;
+      end
+    end
+  end
+
+  // ALLOCATION AND RELEASE
+  a_rd_entry_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_rd_ready |-> !rd_valid[rq_rd_entry]);
+  a_rmw_entry_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_rmw_ready |-> !rd_valid[rq_rmw_rentry]);
+  a_rmw_not_double :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_take && rmw_take |-> rq_rd_entry != rq_rmw_rentry);
+  a_wr_entry_free :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_take |-> !wr_valid[wr_entry]);
+  a_merge_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_merge |-> wr_valid[merge_entry] && !wr_rmw_open[merge_entry]);
+  a_merge_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(merge_vector));
+  a_rmw_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rmw_take |-> wr_valid[rmw_alloc_wentry] && !wr_rmw_open[rmw_alloc_wentry] && rmw_mask != '0);
+  a_free_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_free_valid |-> rd_valid[axi_free_entry] && !rd_rmw[axi_free_entry] && rq_rd_done[axi_free_entry]);
+  a_drain_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_drain_valid |-> rq_rd_done[axi_drain_entry]);
+  a_drain_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_drain_grant == (axi_drain_valid && !rmw_copy_valid));
+  a_copy_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rmw_copy_valid |-> rq_rmw_done[rmw_copy_rentry] && wr_valid[rmw_copy_wentry] && wr_rmw_open[rmw_copy_wentry]);
+  a_fill_blocks_axi :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> !rq_wr_ready);
+  a_done_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n) (rq_rd_done & rq_rmw_done) == '0);
+
+  // FORWARDING COPIES
+  a_owed_not_negative :
+  assert property (@(posedge clk) disable iff (!rst_n) !owed_underflow);
+  a_source_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !freed_with_copy);
+
+  // GRANTS
+  a_grant_issuable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sc_col_valid[0] |-> grant_stale_ok[0]) and (sc_col_valid[1] |-> grant_stale_ok[1]));
+  a_grant_positions :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      &sc_col_valid |-> sc_col_pos[1:0] != sc_col_pos[3:2] && sc_col_write[0] == sc_col_write[1]);
+  a_hazard_order :
+  assert property (@(posedge clk) disable iff (!rst_n) order_violation == '0);
+  a_no_rd_of_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n) forwarded_read_issued == '0);
+  a_age_matrix :
+  assert property (@(posedge clk) disable iff (!rst_n) !age_matrix_bad);
+
+  // WRITE DATA AND RETURN TAGS
+  for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+    a_wdata_latency :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sc_col_valid[slot] && sc_col_write[slot] |-> ##2 rq_wdata_valid[slot]);
+    a_wdata_source :
+    assert property (@(posedge clk) disable iff (!rst_n) rq_wdata_valid[slot] |-> $past(
+        sc_col_valid[slot] && sc_col_write[slot], 2
+    ));
+  end
+
+  a_ret_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ret_count == FIFO_DEPTH |-> !(|(sc_col_valid & ~sc_col_write)) || (|phy_rdata_valid));
+  a_ret_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_count <= FIFO_DEPTH);
+  a_ret_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |phy_rdata_valid |-> ret_count != 0 && phy_rdata_valid == ret_head);
+
+endmodule
+
+bind rsd_rq rsd_rq_checker #(
+    .NUM_BANKS(NUM_BANKS),
+    .QUEUE_DEPTH(QUEUE_DEPTH),
+    .ROW_W(ROW_W)
+) u_rq_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rq_rd_ready(rq_rd_ready),
+    .rq_rd_entry(rq_rd_entry),
+    .rd_take(rd_take),
+    .wr_take(wr_take),
+    .wr_merge(wr_merge),
+    .wr_entry(wr_entry),
+    .merge_entry(merge_entry),
+    .merge_vector(u_wrent.merge_vector),
+    .rq_wr_ready(rq_wr_ready),
+    .rmw_take(rmw_take),
+    .rq_rmw_ready(rq_rmw_ready),
+    .rq_rmw_rentry(rq_rmw_rentry),
+    .rmw_alloc_wentry(rmw_alloc_wentry),
+    .rd_valid(rd_valid),
+    .rd_rmw(rd_rmw),
+    .wr_valid(wr_valid),
+    .wr_free(wr_free),
+    .wr_rmw_open(u_wrent.rmw_open_q),
+    .wr_owed(u_wrent.owed_q),
+    .rd_bank(rd_bank),
+    .rd_row(rd_row),
+    .rd_chunk(rd_chunk),
+    .rd_pend(rd_pend),
+    .rd_forward(rd_forward),
+    .rd_src(rd_src),
+    .wr_bank(wr_bank),
+    .wr_row(wr_row),
+    .wr_chunk(wr_chunk),
+    .wr_pend(wr_pend),
+    .axi_wr_mask(axi_wr_mask),
+    .rmw_mask(rmw_mask),
+    .rq_rd_done(rq_rd_done),
+    .rq_rmw_done(rq_rmw_done),
+    .axi_drain_valid(axi_drain_valid),
+    .axi_drain_entry(axi_drain_entry),
+    .rq_drain_grant(rq_drain_grant),
+    .axi_free_valid(axi_free_valid),
+    .axi_free_entry(axi_free_entry),
+    .rmw_copy_valid(rmw_copy_valid),
+    .rmw_copy_rentry(rmw_copy_rentry),
+    .rmw_copy_wentry(rmw_copy_wentry),
+    .fill_valid(fill_valid),
+    .rq_rd_issue(rq_rd_issue),
+    .rq_wr_issue(rq_wr_issue),
+    .rq_rd_older(rq_rd_older),
+    .rq_wr_older(rq_wr_older),
+    .sc_col_valid(sc_col_valid),
+    .sc_col_write(sc_col_write),
+    .sc_col_entry(sc_col_entry),
+    .sc_col_pos(sc_col_pos),
+    .rq_wdata_valid(rq_wdata_valid),
+    .phy_rdata_valid(phy_rdata_valid),
+    .ret_count(u_ret.count_q),
+    .ret_head({
+      u_ret.head_pair[2*(1+$clog2(QUEUE_DEPTH)+2)-1], u_ret.head_pair[(1+$clog2(QUEUE_DEPTH)+2)-1]
+    }),
+    .copy_done(copy_done),
+    .copy_src(copy_src),
+    .copy_engine_busy({
+      u_fwd.g_engine[3].state_q != 0,
+      u_fwd.g_engine[2].state_q != 0,
+      u_fwd.g_engine[1].state_q != 0,
+      u_fwd.g_engine[0].state_q != 0
+    }),
+    .copy_engine_src({
+      u_fwd.g_engine[3].src_q,
+      u_fwd.g_engine[2].src_q,
+      u_fwd.g_engine[1].src_q,
+      u_fwd.g_engine[0].src_q
+    }),
+    .decide_valid(decide_valid),
+    .decide_forward(decide_forward),
+    .decide_src(decide_src)
+);
