@@ -16,13 +16,11 @@ BIND_FILES = $(sort $(wildcard dv/bind/*.sv))
 CMODEL_FILES = $(sort $(wildcard dv/cmodel/*.c))
 MACRO_MODELS := $(sort $(wildcard dv/models/fakeregfile_*.v))
 UNIT_DIRS := $(patsubst %/Makefile,%,$(sort $(wildcard dv/unit/*/Makefile)))
-MODELS := $(sort $(wildcard dv/model/*.m))
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*.sby))
 SOURCES = $(shell find rtl dv/tb dv/bind dv/cmodel dv/models -type f 2>/dev/null)
 
 TEST_TIMEOUT ?= 1200
 MUTANT_PARALLEL ?= 1
-MODEL_TIMEOUT ?= 300
 ASAP7_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,fakeregfile_32x46.lib fakeregfile_64x64.lib fakeregfile_128x64.lib)
 
 # SHIPPED BUILDS
@@ -186,20 +184,10 @@ mutants:
 	  --parallel $(MUTANT_PARALLEL) --jobs $(VERILATOR_JOBS)
 
 # MODEL CHECKING
-# Each Murphi model must finish within MODEL_TIMEOUT seconds with no error.
+# The Murphi models run outside CI, each within five minutes, and every broken copy must fail.
 model:
-	@test -n "$(MODELS)" || { echo "ERROR: no Murphi model in dv/model" >&2; exit 1; }
-	@mkdir -p $(BUILD)/model
-	@for model in $(MODELS); do \
-	  name=$$(basename $$model .m); \
-	  rumur --output $(BUILD)/model/$$name.c $$model; \
-	  gcc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
-	  rc=0; timeout $(MODEL_TIMEOUT) $(BUILD)/model/$$name > $(BUILD)/model/$$name.log 2>&1 || rc=$$?; \
-	  tail -8 $(BUILD)/model/$$name.log; \
-	  if [ $$rc -ne 0 ] || ! grep -q 'No error found' $(BUILD)/model/$$name.log; then \
-	    echo "FAIL model $$name (exit $$rc)"; exit 1; fi; \
-	  echo "PASS model $$name"; \
-	done
+	@$(MAKE) -C dv/model model
+	@$(MAKE) -C dv/model unfixed
 
 # FORMAL
 # Every job must end in PASS. A bounded proof states its depth in its .sby file.

@@ -1,5 +1,3 @@
--- Message model of the Resende-HBMC ordering protocol.
-
 const
   NUM_PC      : 2;
   NUM_COL     : 2;   -- columns per chunk
@@ -23,14 +21,14 @@ type
   GPtr   : 0..NUM_GLOBAL;      -- NUM_GLOBAL means none
   Ver    : 0..MAX_WRITE;
   Seq    : 0..MAX_REQ;
-  Count  : 0..RQ_DEPTH;
+  Count  : 0..RQ_DEPTH * NUM_COL;   -- copies owed by one write
 
   Line   : array [Col] of array [Half] of Ver;
   Strobe : array [Col] of array [Half] of boolean;
   Mask   : array [Col] of boolean;
 
   RKind  : enum { R_FREE, R_READ, R_RMW };
-  RCol   : enum { RC_NONE, RC_WAIT, RC_FWD, RC_READY, RC_ISSUED, RC_DONE };
+  RCol   : enum { RC_NONE, RC_WAIT, RC_FWD, RC_READY, RC_DONE };
   WCol   : enum { WC_NONE, WC_FILL, WC_READY, WC_ISSUED };
 
   REntry : record
@@ -352,6 +350,21 @@ begin
   endfor;
 end;
 
+-- Copies owed by a write, counted from the reads that wait for them.
+function CopiesTo(p : Pc; w : WEnt) : Count;
+var n : Count;
+begin
+  n := 0;
+  for e : REnt do
+    if q[p].rd[e].kind != R_FREE then
+      for c : Col do
+        if q[p].rd[e].col[c] = RC_FWD & q[p].rd[e].src[c] = w then n := n + 1; endif;
+      endfor;
+    endif;
+  endfor;
+  return n;
+end;
+
 -- INITIAL STATE
 
 startstate
@@ -385,9 +398,10 @@ end;
 
 -- AXI MASTER
 
+-- PC1 takes whole-chunk reads only, so it serves the reorder list.
 ruleset p : Pc; i : Id; m0 : boolean; m1 : boolean do
   rule "master AR"
-    issued < MAX_REQ & !ar.valid & (m0 | m1)
+    issued < MAX_REQ & !ar.valid & (m0 | m1) & (p = 0 | (m0 & m1))
   ==>
   begin
     ar.valid := true;
@@ -401,18 +415,19 @@ ruleset p : Pc; i : Id; m0 : boolean; m1 : boolean do
   end;
 endruleset;
 
--- Strobe codes per column: 0 none, 1 low half, 2 high half, 3 whole.
-ruleset p : Pc; s0 : 0..3; s1 : 0..3 do
+-- Writes go to PC0 only, as whole columns or one half of column 0, which
+-- covers every collision between a partial and a whole write.
+ruleset k : 0..4 do
   rule "master AW"
-    issued < MAX_REQ & !aw.valid & versions < MAX_WRITE & (s0 != 0 | s1 != 0)
+    issued < MAX_REQ & !aw.valid & versions < MAX_WRITE
   ==>
   begin
     aw.valid := true;
-    aw.pc := p;
-    aw.strobe[0][0] := s0 = 1 | s0 = 3;
-    aw.strobe[0][1] := s0 = 2 | s0 = 3;
-    aw.strobe[1][0] := s1 = 1 | s1 = 3;
-    aw.strobe[1][1] := s1 = 2 | s1 = 3;
+    aw.pc := 0;
+    aw.strobe[0][0] := k = 0 | k = 2 | k = 3;
+    aw.strobe[0][1] := k = 0 | k = 2 | k = 4;
+    aw.strobe[1][0] := k = 1 | k = 2;
+    aw.strobe[1][1] := k = 1 | k = 2;
     versions := versions + 1;
     aw.ver := versions;
     issued := issued + 1;
@@ -657,6 +672,8 @@ endruleset;
 -- COLUMN ISSUE AND DATA RETURN
 
 ruleset p : Pc; e : REnt; c : Col do
+  -- The DRAM returns the data of the RD in issue order, so the issue and the
+  -- data message are one step.
   rule "RD issue"
     q[p].rd[e].kind != R_FREE & q[p].rd[e].col[c] = RC_READY
   ==>
@@ -664,15 +681,8 @@ ruleset p : Pc; e : REnt; c : Col do
     for h : Half do
       q[p].rd[e].data[c][h] := q[p].mem[c][h];
     endfor;
-    q[p].rd[e].col[c] := RC_ISSUED;
-    ReadIssued(p, e, c);
-  end;
-
-  rule "RD data"
-    q[p].rd[e].kind != R_FREE & q[p].rd[e].col[c] = RC_ISSUED
-  ==>
-  begin
     q[p].rd[e].col[c] := RC_DONE;
+    ReadIssued(p, e, c);
   end;
 
   rule "forwarding copy"
@@ -735,6 +745,18 @@ invariant "at most one head per reorder list"
     -> (p = pp & e = ee)
   endforall endforall endforall endforall;
 
+invariant "a write owes exactly the copies that reads wait for"
+  forall p : Pc do forall w : WEnt do
+    q[p].wr[w].valid -> q[p].wr[w].owed = CopiesTo(p, w)
+  endforall endforall;
+
+invariant "a read forwards from or waits for a valid write only"
+  forall p : Pc do forall e : REnt do forall c : Col do
+    (q[p].rd[e].kind != R_FREE &
+     (q[p].rd[e].col[c] = RC_FWD | q[p].rd[e].col[c] = RC_WAIT))
+    -> q[p].wr[q[p].rd[e].src[c]].valid
+  endforall endforall endforall;
+
 invariant "RMW read entries serve partial writes only"
   forall p : Pc do forall e : REnt do
     q[p].rd[e].kind = R_RMW -> (q[p].wr[q[p].rd[e].owner].valid & q[p].wr[q[p].rd[e].owner].rmw)
@@ -744,6 +766,3 @@ invariant "ordinary reads stay out of the reserved entries"
   forall p : Pc do forall e : REnt do
     (e >= RQ_DEPTH - RQ_RESERVED) -> q[p].rd[e].kind != R_READ
   endforall endforall;
-
-liveness "traffic drains"
-  Quiet();

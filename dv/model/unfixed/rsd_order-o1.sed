@@ -1,0 +1,1 @@
+s/^  return q\[p\]\.wr\[w\]\.waw\[c\]\[x\];$/  return true;/

@@ -1,0 +1,1 @@
+s/^  return q\[p\]\.wr\[w\]\.owed = 0;$/  return true;/

@@ -1,0 +1,1 @@
+s/^              q\[pp\]\.rd\[ee\]\.head := true;$/              q[pp].rd[ee].head := false;/

@@ -1,0 +1,1 @@
+s/^  return wr\[w\]\.waw\[c\]\[x\];$/  return true;/

@@ -1,0 +1,1 @@
+s/^  return wr\[w\]\.owed = 0;$/  return true;/

@@ -1,0 +1,1 @@
+s/^              if rd\[x\]\.wait\[c\] >= COPY_WAIT then hold\[c\] := true; endif;$//

@@ -1,0 +1,2 @@
+s/ | war\[c\]\[x\]; endfor;$/; endfor;/
+s/ | waw\[c\]\[x\]; endfor;$/; endfor;/

@@ -1,0 +1,1 @@
+s/^          elsif tail\[rd\[e\]\.id\] = drain then$/          elsif false then/

@@ -1,0 +1,1 @@
+s/^  return Same(x, grant1) | Same(x, grant2);$/  return Same(x, grant1);/
