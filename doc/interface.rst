@@ -296,6 +296,42 @@ Inside a PC the rules are kept per 32-byte column. A read takes the youngest old
 column, a merge keeps the added columns' hazards, and a read-merge-write read takes its write's place in the
 order. Requests to different columns are never ordered against each other.
 
+Rules inside a pseudo-channel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ordering protocol and the queue and scheduler pipeline were model-checked (make model). The models hold
+with the rules below, and each rule marked as required fails its model when taken out.
+
+- A read forwards or waits, decided once at its allocation, from the youngest older write whose column is
+  still pending. If that write holds the column whole (all 32 strobes, or filled by read-merge-write), the
+  read copies the column. If the column is partial and not yet filled, the read waits for its WR and reads the
+  DRAM. If no older write is pending, the read goes to the DRAM.
+- Allocation sees the column commands and copies of the same clock, so no hazard bit is set against a column
+  that issues in that clock.
+- A write entry is not freed while it owes a forwarding copy (required). A forwarded column counts as issued
+  when its copy is done.
+- A copy reads the write buffer in a clock in which no WR needs that column position's read port, keeps the
+  column in a register, and writes the read buffer in a clock in which no read data needs its write port. A
+  copy that has lost a port for four clocks in a row gets its column position held free by the scheduler, which
+  frees the write-buffer port at once and the read-buffer port one read latency later. Copies owed at one
+  position are served oldest read first, so the clock that a hold frees goes to the copy that caused it.
+- A merge ORs the new chunk's hazard bits into the target entry (required). The bits are computed without the
+  target entry, so a merge never waits on itself. Every read accepted into a chunk closes that chunk's write
+  entries to merging, and so does a column command of the entry in the same clock.
+- A write entry with a partial column is in read-merge-write from its allocation until its last partial column
+  is filled, and it takes no merge in that time.
+- An RMW read takes its write's place in the order (required). It copies that write's WAW bits, forwards only
+  from the youngest older write when that write is whole, and never waits on its own write or a younger one.
+  It is not in the reorder list, and its entry is freed when its data has been merged into the write.
+- RMW read entries are granted to the oldest partial write without an RMW read first (required). Any other
+  order deadlocks with two partial writes to one column at a reserve of one, or three at a reserve of two. An
+  RMW read takes a reserved entry first, and an AXI read never takes a reserved entry.
+- A scheduler candidate can be two clocks old, so stage 3 skips any candidate that matches, by direction, entry
+  and column, a grant of either of the two previous clocks (required). With one clock of history an RD and a WR
+  each issue twice.
+- In the reorder list a chunk leaves its ID list when the R drain picks it, because the drain returns beats in
+  pick order. A chunk that links behind a tail picked in the same clock becomes head directly (required).
+
 Read-merge-write
 ~~~~~~~~~~~~~~~~
 

@@ -485,6 +485,7 @@ module rsd_rq #(
       .clk(clk),
       .rst_n(rst_n),
       .forward(rd_forward),
+      .older(rq_rd_older),
       .src(rd_src),
       .wbuf_busy(wbuf_busy),
       .rbuf_busy(rbuf_busy),

@@ -5,6 +5,7 @@ module rsd_rq_fwd #(
     clk,
     rst_n,
     forward,
+    older,
     src,
     wbuf_busy,
     rbuf_busy,
@@ -40,6 +41,7 @@ module rsd_rq_fwd #(
 
   // COPIES OWED
   input wire [QUEUE_DEPTH*COLS-1:0] forward;
+  input wire [QUEUE_DEPTH*QUEUE_DEPTH-1:0] older;  // [i*QUEUE_DEPTH+j]: read j older than read i
   input wire [QUEUE_DEPTH*COLS*ENTRY_W-1:0] src;
 
   // BUFFER PORTS
@@ -73,16 +75,25 @@ module rsd_rq_fwd #(
       wire stalled;
       integer entry;
 
-      // OLDEST INDEX FIRST
+      // OLDEST READ FIRST
+      // The longest-waiting copy must win, or the clock that a hold frees can go to a younger copy.
+      reg [QUEUE_DEPTH-1:0] owed;
+      reg [QUEUE_DEPTH-1:0] oldest;
+
       always @(*) begin
-        pick_valid = 1'b0;
+        for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
+          owed[entry] = forward[entry*COLS+position];
+        end
+        for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
+          oldest[entry] = owed[entry] && !(|(owed & older[entry*QUEUE_DEPTH+:QUEUE_DEPTH]));
+        end
+        pick_valid = |owed;
         pick_entry = {ENTRY_W{1'b0}};
         pick_src   = {ENTRY_W{1'b0}};
-        for (entry = QUEUE_DEPTH - 1; entry >= 0; entry = entry - 1) begin
-          if (forward[entry*COLS+position]) begin
-            pick_valid = 1'b1;
-            pick_entry = entry[ENTRY_W-1:0];
-            pick_src   = src[(entry*COLS+position)*ENTRY_W+:ENTRY_W];
+        for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
+          if (oldest[entry]) begin
+            pick_entry = pick_entry | entry[ENTRY_W-1:0];
+            pick_src   = pick_src | src[(entry*COLS+position)*ENTRY_W+:ENTRY_W];
           end
         end
       end
