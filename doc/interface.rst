@@ -169,6 +169,7 @@ Besides the timings:
 - REFpb needs its bank closed with tRC and tRP met and tRFCpb passed since that bank's last REFpb. tRREFD runs
   from a REFpb to the next ACT or REFpb of any other bank.
 - tCCDS is one slot, so two column commands of one clock in different bank groups never break it.
+- REFpb is not counted in the tFAW window. A PRE to a closed bank is a no-op for the device.
 
 Timing set
 ~~~~~~~~~~
@@ -379,6 +380,10 @@ phy_init_complete, runs the initialization table on both pseudo-channels, opens 
 The timing, map and table registers are locked from INIT_START on. Refresh starts when READY is set, and
 every bank then starts at the forced debt level, so the refresh owed from before a reset is paid first.
 PHY update requests are answered only from READY on.
+
+Because refresh is owed from the forced level after a reset, software must set INIT_START soon enough that the
+table ends within two refresh intervals of the reset's release (7.8 us at the 1x rate, 1.95 us at the 4x
+rate). The controller cannot refresh before READY.
 
 The default table has twelve entries: a wait of 150 clocks (tRFCab plus write to precharge), PREA, a wait of
 tMRD, seven MRS writes (MR0 to MR6), and two REFab. A table entry is one 32-bit word.

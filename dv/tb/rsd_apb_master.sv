@@ -1,0 +1,83 @@
+`timescale 1ps / 1ps
+
+module rsd_apb_master #(
+    parameter integer ADDR_W  = 12,
+    parameter integer DATA_W  = 32,
+    parameter integer TIMEOUT = 64   // clocks of wait states before an access is failed
+) (
+    input wire clk,
+    input wire rst_n,
+    output logic s_apb_psel,
+    output logic s_apb_penable,
+    output logic s_apb_pwrite,
+    output logic [ADDR_W-1:0] s_apb_paddr,
+    output logic [DATA_W-1:0] s_apb_pwdata,
+    output logic [DATA_W/8-1:0] s_apb_pstrb,
+    output logic [2:0] s_apb_pprot,
+    input wire [DATA_W-1:0] s_apb_prdata,
+    input wire s_apb_pready,
+    input wire s_apb_pslverr
+);
+
+  bit busy = 0;
+
+  initial begin
+    s_apb_psel = 0;
+    s_apb_penable = 0;
+    s_apb_pwrite = 0;
+    s_apb_paddr = '0;
+    s_apb_pwdata = '0;
+    s_apb_pstrb = '0;
+    s_apb_pprot = '0;
+  end
+
+  // Accesses from several processes are served one after another.
+  task automatic access (input bit write, input logic [ADDR_W-1:0] addr,
+                         input logic [DATA_W-1:0] wdata, input logic [DATA_W/8-1:0] strb,
+                         output logic [DATA_W-1:0] rdata, output bit slverr);
+    int waited = 0;
+    while (busy) @(posedge clk);
+    busy = 1;
+    if (!rst_n) rsd_tb_pkg::fail("apb", $sformatf("access to 0x%0h started in reset", addr));
+
+    // SETUP
+    s_apb_psel <= 1;
+    s_apb_penable <= 0;
+    s_apb_pwrite <= write;
+    s_apb_paddr <= addr;
+    s_apb_pwdata <= write ? wdata : '0;
+    s_apb_pstrb <= write ? strb : '0;
+    s_apb_pprot <= '0;
+    @(posedge clk);
+
+    // ACCESS
+    s_apb_penable <= 1;
+    @(posedge clk);
+    while (!s_apb_pready && waited < TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!s_apb_pready)
+      rsd_tb_pkg::fail("apb", $sformatf("no PREADY within %0d clocks at 0x%0h", TIMEOUT, addr));
+    rdata  = s_apb_prdata;
+    slverr = s_apb_pready && s_apb_pslverr;
+    if (!write && $isunknown(rdata) && !slverr)
+      rsd_tb_pkg::fail("apb", $sformatf("unknown PRDATA at 0x%0h", addr));
+
+    s_apb_psel <= 0;
+    s_apb_penable <= 0;
+    busy = 0;
+  endtask
+
+  task automatic apb_write(input logic [ADDR_W-1:0] addr, input logic [DATA_W-1:0] data,
+                           input logic [DATA_W/8-1:0] pstrb, output bit slverr);
+    logic [DATA_W-1:0] unused;
+    access (1, addr, data, pstrb, unused, slverr);
+  endtask
+
+  task automatic apb_read(input logic [ADDR_W-1:0] addr, output logic [DATA_W-1:0] data,
+                          output bit slverr);
+    access (0, addr, '0, '0, data, slverr);
+  endtask
+
+endmodule
