@@ -327,9 +327,9 @@ with the rules below, and each rule marked as required fails its model when take
 - RMW read entries are granted to the oldest partial write without an RMW read first (required). Any other
   order deadlocks with two partial writes to one column at a reserve of one, or three at a reserve of two. An
   RMW read takes a reserved entry first, and an AXI read never takes a reserved entry.
-- A scheduler candidate can be two clocks old, so stage 3 skips any candidate that matches, by direction, entry
-  and column, a grant of either of the two previous clocks (required). With one clock of history an RD and a WR
-  each issue twice.
+- A scheduler candidate can be up to three clocks old, so stage 3 skips any candidate that matches, by
+  direction, entry and column, the grant on the port this clock or a grant of the two clocks before (required).
+  With one clock of history an RD and a WR each issue twice, and the open-page policy needs the third clock.
 - In the reorder list a chunk leaves its ID list when the R drain picks it, because the drain returns beats in
   pick order. A chunk that links behind a tail picked in the same clock becomes head directly (required).
 

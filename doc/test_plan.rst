@@ -1,0 +1,112 @@
+Test plan
+=========
+
+Resende-HBMC is verified at the top level by one SystemVerilog testbench. An AXI master and an APB master drive
+the block, a C reference model over DPI predicts every response, and a PHY and HBM3 device model checks each
+command against the timing set and stores the data. Bound checkers carry the concurrent assertions of the
+units, and the hardest units also have benches of their own under dv/unit.
+
+Every test runs on fixed seeds from three lists, each line naming the test, the bank count, the queue depth,
+the seed and a cycle limit:
+
+- dv/tests/tests.list holds the traffic, ordering and reset tests and the design review cases O2 to O5.
+- dv/tests/ctrl_tests.list holds initialization, registers, refresh, self-refresh and PHY updates.
+- dv/tests/cases/cases.list runs the directed cases of dv/tests/cases, one corner case or model finding each.
+
+Features and tests
+------------------
+
+We list the features in the order of normal operation first. A test named case_X is dv/tests/cases/X.case.
+
+=============================== ======================================================================
+Feature                         Tests
+=============================== ======================================================================
+AXI bursts, sizes and strobes   smoke, bursts, partial, random
+Address map and decode errors   decerr, registers
+Per-ID read order               random, raw_order, o5, case_model_o5
+Outstanding limits              outstanding, case_reset_full
+Dual-slot FR-FCFS scheduling    stream, mixed, random, case_slots_one_group, case_faw_full
+Write drain and turnaround      mixed, random, case_model_o3
+Age cap                         random, case_age_cap_starve, case_urgent_partial
+Forwarding and merging          raw_order, o2, o3, case_model_o2, case_model_two_copies, case_model_o3
+Read-merge-write                partial, case_model_o1, case_model_rmw_order, case_rmw_reserve_chain,
+                                case_partial_vs_read
+Stale scheduler candidates      case_model_stale
+Refresh and temperature rate    refresh_hot, refresh_forced_hit, case_refresh_hit_stream
+Self-refresh                    self_refresh, reset_sr
+Initialization table            init_default, init_table
+PHY and controller updates      update_phy, update_ctrl, case_update_back_to_back
+Registers and counters          registers, counters
+Reset                           reset_mid, first_cycle, reset_full, reset_sr, case_reset_full
+=============================== ======================================================================
+
+Coverage
+--------
+
+make coverage builds one model per configuration of the lists with Verilator line and branch counters and the
+cover points, runs every line of the three lists, and merges the data of the runs that pass. A run that fails
+is listed and fails the target, and a test marked known in its list is left out of the merge while it fails.
+dv/coverage/report.py then reads the merged data and fails the target when any of these holds:
+
+- line coverage of rtl/ is below 90%,
+- branch coverage of rtl/ is below 90%,
+- a cover point of the table below is absent or was never hit,
+- a data file, an RTL file's points or a section of the data is missing, or a line of it does not parse.
+
+A line counts when Verilator places a statement on it, and it is covered when any of its statements ran. A
+branch is one arm of an if, a case item or one side of a conditional operator. Note that Verilator measures only
+the code that a configuration elaborates, so a generate branch that no listed configuration builds is not
+counted at all.
+
+An exclusion is a line of dv/coverage/exclusions.txt with the file, a line or a range, and the reason, for
+example ``rtl/rsd_csr.v 140-142 reserved offsets cannot be reached with a 12-bit address``. An exclusion without
+a reason, or one that matches no measured line, fails the target. An excluded range takes its lines out of the
+line count and every branch arm whose statements all lie in it out of the branch count.
+
+Cover points
+------------
+
+The cover points are cover properties in dv/bind/rsd_cover.sv. They are bound to the RTL modules and read only
+their ports, so internal renames leave them intact. Each is counted over both pseudo-channels.
+
+=============================== ============ =============================================================
+Cover point                     Module       Hit when
+=============================== ============ =============================================================
+``dual_slot_read``              rsd_sched    Both column slots carry a RD in one clock
+``dual_slot_write``             rsd_sched    Both column slots carry a WR in one clock
+``group_consecutive_clocks``    rsd_sched    A bank group takes a column in two consecutive clocks
+``one_group_contention``        rsd_sched    Two or more issuable row-hit read columns, all in one bank group
+``turnaround_read_to_write``    rsd_sched    A WR follows a RD as the next column command
+``turnaround_write_to_read``    rsd_sched    A RD follows a WR as the next column command
+``write_drain_start``           rsd_sched    The scheduler enters write mode
+``faw_full_hits_waiting``       rsd_sched    Four ACTs fill the tFAW window while a row hit is issuable
+``auto_precharge``              rsd_sched    A column command carries auto-precharge
+``urgent_read``                 rsd_sched    A read entry has turned urgent
+``urgent_write``                rsd_sched    A write entry has turned urgent
+``mode_register_write``         rsd_sched    An MRS goes out on the row slot
+``forward_copy``                rsd_rq       A read is set to copy its column from a write entry
+``write_merge``                 rsd_rq       A write chunk merges into a queued write entry
+``held_column_position``        rsd_rq       A column position is held free for a starved copy
+``reset_full_queue``            rsd_rq       Reset arrives after a queue had no free entry for 16 clocks
+``rmw_start``                   rsd_rmw      A read-merge-write read is allocated
+``rmw_waits_for_entry``         rsd_rmw      A partial write waits for a read entry
+``rmw_merge_copy``              rsd_rmw      Read data is merged into its write entry
+``decode_error``                rsd_axi      A burst to an unmapped stack ID
+``read_limit``                  rsd_axi      An AR waits with 128 reads outstanding
+``write_limit``                 rsd_axi      An AW waits with 64 writes outstanding
+``reorder_bypass``              rsd_axi_rob  A chunk links behind the only chunk of its ID as the drain picks it
+``refpb_unforced``              rsd_ref      A REFpb below the forced debt level
+``refpb_forced``                rsd_ref      A REFpb at the forced debt level
+``refab_fallback``              rsd_ref      A REFab from the all-bank fallback or self-refresh entry
+``forced_precharge``            rsd_ref      A PRE that closes a bank for a forced refresh
+``rate_1x``                     rsd_ref      Refresh runs at the 1x rate
+``rate_2x``                     rsd_ref      Refresh runs at the 2x rate
+``rate_4x``                     rsd_ref      Refresh runs at the 4x rate
+``rate_falls``                  rsd_ref      The rate steps down after the sensor cools
+``self_refresh_entry``          rsd_ref      The pseudo-channel enters self-refresh
+``self_refresh_exit``           rsd_ref      The pseudo-channel leaves self-refresh
+``init_complete``               rsd_init     READY is set at the end of the table
+``phy_update``                  rsd_init     phy_update_ack answers a PHY update request
+``controller_update``           rsd_init     The PHY acknowledges a controller update request
+``apb_error``                   rsd_csr      An APB access ends with PSLVERR
+=============================== ============ =============================================================

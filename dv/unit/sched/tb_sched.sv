@@ -1,0 +1,839 @@
+module tb_sched;
+
+  `include "rsd_defs.vh"
+  `include "rsd_timing.vh"
+
+  parameter int NUM_BANKS = 48;
+  parameter int QUEUE_DEPTH = 32;
+  parameter int ROW_W = 15;
+
+  localparam int ENTRY_W = $clog2(QUEUE_DEPTH);
+  localparam int COLS = RSD_CHUNK_COLS;
+  localparam int CLOCK_NS = 10;
+
+  // TEST SETTINGS
+  string test_name;
+  int seed;
+  int run_clocks;
+  int drain_clocks;
+  int bank_span;  // banks in use
+  int rows_per_bank;
+  int read_percent;  // chance of a new read chunk per clock
+  int write_percent;
+  int partial_percent;  // writes that wait for an RMW fill
+  int block_percent;  // columns held by an ordering hazard for a while
+  int rmw_percent;
+  int hold_percent;
+  int urgent_age;
+  int watchdog;
+  int ref_interval;  // 0 disables the refresh model
+  int forced_percent;
+  int stop_interval;  // 0 disables channel stops
+  logic [RSD_POLICY_W-1:0] policy;
+  int wr_high;
+  int wr_low;
+  int idle_close;
+  bit full_chunks;  // every chunk has all four columns
+  int reset_period;  // clocks between resets under traffic, 0 for none
+  int resets;
+  bit sequential;  // reads walk the bank groups and chunks of one row, as a stream does
+  longint stream_count;
+  real min_columns;  // columns per clock the test must reach
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+  longint clock_count;
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLOCK_NS / 2) clk = ~clk;
+  end
+
+  // DESIGN SIGNALS
+  logic [RSD_POLICY_W-1:0] cfg_row_policy;
+  logic [ENTRY_W:0] cfg_wr_high;
+  logic [ENTRY_W:0] cfg_wr_low;
+  logic [RSD_TIMER_W-1:0] cfg_idle_close;
+  logic [QUEUE_DEPTH*COLS-1:0] rq_rd_pend;
+  logic [QUEUE_DEPTH*COLS-1:0] rq_rd_issue;
+  logic [QUEUE_DEPTH*RSD_BANK_W-1:0] rq_rd_bank;
+  logic [QUEUE_DEPTH*ROW_W-1:0] rq_rd_row;
+  logic [QUEUE_DEPTH*RSD_CHUNK_W-1:0] rq_rd_chunk;
+  logic [QUEUE_DEPTH-1:0] rq_rd_hit;
+  logic [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rq_rd_older;
+  logic [QUEUE_DEPTH-1:0] rq_rd_urgent;
+  logic [QUEUE_DEPTH-1:0] rq_rd_rmw;
+  logic [QUEUE_DEPTH*COLS-1:0] rq_wr_pend;
+  logic [QUEUE_DEPTH*COLS-1:0] rq_wr_issue;
+  logic [QUEUE_DEPTH*RSD_BANK_W-1:0] rq_wr_bank;
+  logic [QUEUE_DEPTH*ROW_W-1:0] rq_wr_row;
+  logic [QUEUE_DEPTH*RSD_CHUNK_W-1:0] rq_wr_chunk;
+  logic [QUEUE_DEPTH-1:0] rq_wr_hit;
+  logic [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rq_wr_older;
+  logic [QUEUE_DEPTH-1:0] rq_wr_urgent;
+  logic [COLS-1:0] rq_hold_pos;
+  logic [NUM_BANKS-1:0] bk_open;
+  logic [NUM_BANKS*ROW_W-1:0] bk_row;
+  logic [NUM_BANKS-1:0] bk_act_ok;
+  logic [NUM_BANKS-1:0] bk_pre_ok;
+  logic [NUM_BANKS-1:0] bk_refpb_ok;
+  logic [2*NUM_BANKS-1:0] bk_rd_ok;
+  logic [2*NUM_BANKS-1:0] bk_wr_ok;
+  logic bk_prea_ok;
+  logic bk_refab_ok;
+  logic bk_mrs_ok;
+  logic bk_sre_ok;
+  logic bk_srx_ok;
+  logic ref_req_valid;
+  logic [RSD_ROW_CMD_W-1:0] ref_req_cmd;
+  logic [RSD_BANK_W-1:0] ref_req_bank;
+  logic ref_req_forced;
+  logic sc_ref_ack;
+  logic init_stop;
+  logic init_req_valid;
+  logic [RSD_ROW_CMD_W-1:0] init_req_cmd;
+  logic [RSD_MR_NUM_W-1:0] init_req_mr;
+  logic [RSD_MR_VALUE_W-1:0] init_req_value;
+  logic sc_init_ack;
+  logic sc_row_valid;
+  logic [RSD_ROW_CMD_W-1:0] sc_row_cmd;
+  logic [RSD_BANK_W-1:0] sc_row_bank;
+  logic [ROW_W-1:0] sc_row_row;
+  logic [RSD_MR_NUM_W-1:0] sc_row_mr;
+  logic [RSD_MR_VALUE_W-1:0] sc_row_value;
+  logic [1:0] sc_col_valid;
+  logic [1:0] sc_col_write;
+  logic [1:0] sc_col_ap;
+  logic [2*RSD_BANK_W-1:0] sc_col_bank;
+  logic [2*RSD_COL_W-1:0] sc_col_col;
+  logic [2*ENTRY_W-1:0] sc_col_entry;
+  logic [2*RSD_POS_W-1:0] sc_col_pos;
+  logic sc_write_mode;
+  logic sc_stat_turnaround;
+  logic sc_stat_row_hit;
+
+  assign cfg_row_policy = policy;
+  assign cfg_wr_high = wr_high[ENTRY_W:0];
+  assign cfg_wr_low = wr_low[ENTRY_W:0];
+  assign cfg_idle_close = idle_close[RSD_TIMER_W-1:0];
+
+  rsd_sched #(
+      .NUM_BANKS(NUM_BANKS),
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .ROW_W(ROW_W)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_row_policy(cfg_row_policy),
+      .cfg_wr_high(cfg_wr_high),
+      .cfg_wr_low(cfg_wr_low),
+      .cfg_idle_close(cfg_idle_close),
+      .rq_rd_pend(rq_rd_pend),
+      .rq_rd_issue(rq_rd_issue),
+      .rq_rd_bank(rq_rd_bank),
+      .rq_rd_row(rq_rd_row),
+      .rq_rd_chunk(rq_rd_chunk),
+      .rq_rd_hit(rq_rd_hit),
+      .rq_rd_older(rq_rd_older),
+      .rq_rd_urgent(rq_rd_urgent),
+      .rq_rd_rmw(rq_rd_rmw),
+      .rq_wr_pend(rq_wr_pend),
+      .rq_wr_issue(rq_wr_issue),
+      .rq_wr_bank(rq_wr_bank),
+      .rq_wr_row(rq_wr_row),
+      .rq_wr_chunk(rq_wr_chunk),
+      .rq_wr_hit(rq_wr_hit),
+      .rq_wr_older(rq_wr_older),
+      .rq_wr_urgent(rq_wr_urgent),
+      .rq_hold_pos(rq_hold_pos),
+      .bk_open(bk_open),
+      .bk_act_ok(bk_act_ok),
+      .bk_pre_ok(bk_pre_ok),
+      .bk_refpb_ok(bk_refpb_ok),
+      .bk_rd_ok(bk_rd_ok),
+      .bk_wr_ok(bk_wr_ok),
+      .bk_prea_ok(bk_prea_ok),
+      .bk_refab_ok(bk_refab_ok),
+      .bk_mrs_ok(bk_mrs_ok),
+      .bk_sre_ok(bk_sre_ok),
+      .bk_srx_ok(bk_srx_ok),
+      .ref_req_valid(ref_req_valid),
+      .ref_req_cmd(ref_req_cmd),
+      .ref_req_bank(ref_req_bank),
+      .ref_req_forced(ref_req_forced),
+      .sc_ref_ack(sc_ref_ack),
+      .init_stop(init_stop),
+      .init_req_valid(init_req_valid),
+      .init_req_cmd(init_req_cmd),
+      .init_req_mr(init_req_mr),
+      .init_req_value(init_req_value),
+      .sc_init_ack(sc_init_ack),
+      .sc_row_valid(sc_row_valid),
+      .sc_row_cmd(sc_row_cmd),
+      .sc_row_bank(sc_row_bank),
+      .sc_row_row(sc_row_row),
+      .sc_row_mr(sc_row_mr),
+      .sc_row_value(sc_row_value),
+      .sc_col_valid(sc_col_valid),
+      .sc_col_write(sc_col_write),
+      .sc_col_ap(sc_col_ap),
+      .sc_col_bank(sc_col_bank),
+      .sc_col_col(sc_col_col),
+      .sc_col_entry(sc_col_entry),
+      .sc_col_pos(sc_col_pos),
+      .sc_write_mode(sc_write_mode),
+      .sc_stat_turnaround(sc_stat_turnaround),
+      .sc_stat_row_hit(sc_stat_row_hit)
+  );
+
+  // BANK STATE
+  logic bk_in_sr;
+
+  rsd_bank #(
+      .NUM_BANKS(NUM_BANKS),
+      .ROW_W(ROW_W)
+  ) u_bank (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_t_rcd(RSD_TIMER_W'(RSD_TRCD_SL)),
+      .cfg_t_rp(RSD_TIMER_W'(RSD_TRP_SL)),
+      .cfg_t_ras(RSD_TIMER_W'(RSD_TRAS_SL)),
+      .cfg_t_rc(RSD_TIMER_W'(RSD_TRC_SL)),
+      .cfg_t_rrds(RSD_TIMER_W'(RSD_TRRDS_SL)),
+      .cfg_t_rrdl(RSD_TIMER_W'(RSD_TRRDL_SL)),
+      .cfg_t_faw(RSD_TIMER_W'(RSD_TFAW_SL)),
+      .cfg_t_ccdl(RSD_TIMER_W'(RSD_TCCDL_SL)),
+      .cfg_t_rtp(RSD_TIMER_W'(RSD_TRTP_SL)),
+      .cfg_t_rd2wr(RSD_TIMER_W'(RSD_TRD2WR_SL)),
+      .cfg_t_wr2rds(RSD_TIMER_W'(RSD_TWR2RDS_SL)),
+      .cfg_t_wr2rdl(RSD_TIMER_W'(RSD_TWR2RDL_SL)),
+      .cfg_t_wr2pre(RSD_TIMER_W'(RSD_TWR2PRE_SL)),
+      .cfg_t_rfcpb(RSD_TIMER_W'(RSD_TRFCPB_SL)),
+      .cfg_t_rfcab(RSD_TIMER_W'(RSD_TRFCAB_SL)),
+      .cfg_t_rrefd(RSD_TIMER_W'(RSD_TRREFD_SL)),
+      .cfg_t_xs(RSD_TIMER_W'(RSD_TXS_SL)),
+      .cfg_t_ckesr(RSD_TIMER_W'(RSD_TCKESR_SL)),
+      .cfg_t_mrd(RSD_TIMER_W'(RSD_TMRD_SL)),
+      .sc_row_valid(sc_row_valid),
+      .sc_row_cmd(sc_row_cmd),
+      .sc_row_bank(sc_row_bank),
+      .sc_row_row(sc_row_row),
+      .sc_col_valid(sc_col_valid),
+      .sc_col_write(sc_col_write),
+      .sc_col_ap(sc_col_ap),
+      .sc_col_bank(sc_col_bank),
+      .bk_open(bk_open),
+      .bk_row(bk_row),
+      .bk_act_ok(bk_act_ok),
+      .bk_pre_ok(bk_pre_ok),
+      .bk_refpb_ok(bk_refpb_ok),
+      .bk_rd_ok(bk_rd_ok),
+      .bk_wr_ok(bk_wr_ok),
+      .bk_prea_ok(bk_prea_ok),
+      .bk_refab_ok(bk_refab_ok),
+      .bk_mrs_ok(bk_mrs_ok),
+      .bk_sre_ok(bk_sre_ok),
+      .bk_srx_ok(bk_srx_ok),
+      .bk_in_sr(bk_in_sr)
+  );
+
+  sched_timing_checker #(
+      .NUM_BANKS(NUM_BANKS),
+      .ROW_W(ROW_W)
+  ) u_timing (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sc_row_valid(sc_row_valid),
+      .sc_row_cmd(sc_row_cmd),
+      .sc_row_bank(sc_row_bank),
+      .sc_row_row(sc_row_row),
+      .sc_col_valid(sc_col_valid),
+      .sc_col_write(sc_col_write),
+      .sc_col_ap(sc_col_ap),
+      .sc_col_bank(sc_col_bank),
+      .sc_col_col(sc_col_col)
+  );
+
+  // FAILURE REPORTING
+  int errors;
+  string first_error;
+
+  function automatic void fail(string what);
+    string text;
+    text = $sformatf("%s (clock %0d)", what, clock_count);
+    if (errors == 0) first_error = text;
+    errors++;
+    if (errors <= 10) $display("error: %s", text);
+  endfunction
+
+  // QUEUE MODEL
+  typedef struct {
+    bit valid;
+    int bank;
+    int row;
+    int chunk;
+    bit [COLS-1:0] pend;
+    longint blocked_until[COLS];
+    longint ready_at;  // write data whole from this clock
+    longint alloc_at;
+    longint seq;
+    bit rmw;
+    longint free_at;  // read entry stays until its data drains
+  } entry_t;
+
+  entry_t rd_q[QUEUE_DEPTH];
+  entry_t wr_q[QUEUE_DEPTH];
+  longint next_seq;
+  longint served_columns;
+  longint issued_reads;
+  longint issued_writes;
+  longint allocated;
+  longint turnarounds;
+  longint row_hits;
+  int last_act_row[NUM_BANKS];
+  logic [COLS-1:0] hold_prev;
+  longint expect_turnarounds;
+  longint expect_row_hits;
+  longint pair_clocks;
+  bit last_dir;
+  bit row_used[NUM_BANKS];
+  bit traffic_on;
+
+  function automatic int pick_bank();
+    int b;
+    b = $urandom_range(0, bank_span - 1);
+    // Spread the banks in use over the bank groups and stack IDs.
+    return (b * 7) % NUM_BANKS;
+  endfunction
+
+  function automatic entry_t new_entry(bit is_write);
+    entry_t e;
+    e.valid = 1;
+    e.bank  = pick_bank();
+    e.row   = $urandom_range(0, rows_per_bank - 1) * 37 + e.bank;
+    e.chunk = $urandom_range(0, 7);
+    if (sequential) begin
+      e.bank  = (stream_count % 4) << RSD_BA_W;
+      e.chunk = (stream_count / 4) % 8;
+      e.row   = stream_count / 32;
+      stream_count++;
+    end
+    e.pend = full_chunks ? 4'hf : 4'($urandom_range(1, 15));
+    for (int p = 0; p < COLS; p++) begin
+      e.blocked_until[p] = ($urandom_range(0, 99) < block_percent) ?
+          clock_count + $urandom_range(1, 60) : 0;
+    end
+    e.ready_at = (is_write && $urandom_range(0, 99) < partial_percent) ?
+        clock_count + $urandom_range(20, 120) : 0;
+    e.alloc_at = clock_count;
+    e.seq = next_seq++;
+    e.rmw = !is_write && ($urandom_range(0, 99) < rmw_percent);
+    e.free_at = -1;
+    allocated++;
+    return e;
+  endfunction
+
+  function automatic bit can_issue(entry_t e, int p);
+    return e.valid && e.pend[p] && clock_count >= e.blocked_until[p] && clock_count >= e.ready_at;
+  endfunction
+
+  // Grants on the port are checked and cleared with a one-clock delay, as rsd_rq does.
+  task automatic take_grant(int slot);
+    int e;
+    int p;
+    int b;
+    bit is_write;
+    e = sc_col_entry[slot*ENTRY_W+:ENTRY_W];
+    p = sc_col_pos[slot*RSD_POS_W+:RSD_POS_W];
+    b = sc_col_bank[slot*RSD_BANK_W+:RSD_BANK_W];
+    is_write = sc_col_write[slot];
+    if (sc_col_col[slot*RSD_COL_W+:RSD_POS_W] != p[RSD_POS_W-1:0]) fail("column position mismatch");
+    if (policy == RSD_POLICY_CLOSED && !sc_col_ap[slot]) fail("closed page column without AP");
+    if (hold_prev[p]) fail($sformatf("column at held position %0d", p));
+    if (is_write) begin
+      if (!can_issue(wr_q[e], p)) fail($sformatf("write entry %0d pos %0d not issuable", e, p));
+      if (wr_q[e].bank != b) fail("write bank mismatch");
+      if (wr_q[e].chunk != sc_col_col[slot*RSD_COL_W+RSD_POS_W+:RSD_CHUNK_W])
+        fail("write chunk mismatch");
+      if (last_act_row[b] != wr_q[e].row) fail($sformatf("write to bank %0d row mismatch", b));
+      wr_q[e].pend[p] = 0;
+      issued_writes++;
+    end else begin
+      if (!can_issue(rd_q[e], p)) fail($sformatf("read entry %0d pos %0d not issuable", e, p));
+      if (rd_q[e].bank != b) fail("read bank mismatch");
+      if (rd_q[e].chunk != sc_col_col[slot*RSD_COL_W+RSD_POS_W+:RSD_CHUNK_W])
+        fail("read chunk mismatch");
+      if (last_act_row[b] != rd_q[e].row) fail($sformatf("read to bank %0d row mismatch", b));
+      rd_q[e].pend[p] = 0;
+      issued_reads++;
+    end
+    served_columns++;
+  endtask
+
+  task automatic drive_queues();
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      for (int p = 0; p < COLS; p++) begin
+        rq_rd_pend[e*COLS+p]  <= rd_q[e].valid && rd_q[e].pend[p];
+        rq_rd_issue[e*COLS+p] <= can_issue(rd_q[e], p);
+        rq_wr_pend[e*COLS+p]  <= wr_q[e].valid && wr_q[e].pend[p];
+        rq_wr_issue[e*COLS+p] <= can_issue(wr_q[e], p);
+      end
+      rq_rd_bank[e*RSD_BANK_W+:RSD_BANK_W] <= RSD_BANK_W'(rd_q[e].bank);
+      rq_rd_row[e*ROW_W+:ROW_W] <= ROW_W'(rd_q[e].row);
+      rq_rd_chunk[e*RSD_CHUNK_W+:RSD_CHUNK_W] <= RSD_CHUNK_W'(rd_q[e].chunk);
+      rq_rd_hit[e] <= rd_q[e].valid && bk_open[rd_q[e].bank] &&
+          bk_row[rd_q[e].bank*ROW_W+:ROW_W] == ROW_W'(rd_q[e].row);
+      rq_rd_urgent[e] <= rd_q[e].valid && (clock_count - rd_q[e].alloc_at >= urgent_age);
+      rq_rd_rmw[e] <= rd_q[e].valid && rd_q[e].rmw;
+      rq_wr_bank[e*RSD_BANK_W+:RSD_BANK_W] <= RSD_BANK_W'(wr_q[e].bank);
+      rq_wr_row[e*ROW_W+:ROW_W] <= ROW_W'(wr_q[e].row);
+      rq_wr_chunk[e*RSD_CHUNK_W+:RSD_CHUNK_W] <= RSD_CHUNK_W'(wr_q[e].chunk);
+      rq_wr_hit[e] <= wr_q[e].valid && bk_open[wr_q[e].bank] &&
+          bk_row[wr_q[e].bank*ROW_W+:ROW_W] == ROW_W'(wr_q[e].row);
+      rq_wr_urgent[e] <= wr_q[e].valid && (clock_count - wr_q[e].alloc_at >= urgent_age);
+      for (int j = 0; j < QUEUE_DEPTH; j++) begin
+        rq_rd_older[e*QUEUE_DEPTH+j] <= rd_q[e].valid && rd_q[j].valid && rd_q[j].seq < rd_q[e].seq;
+        rq_wr_older[e*QUEUE_DEPTH+j] <= wr_q[e].valid && wr_q[j].valid && wr_q[j].seq < wr_q[e].seq;
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (sc_col_valid != 0 || sc_row_valid) fail("command on the port in reset");
+      // The statistics pulse of the last port clock before a reset is lost with it.
+      if (turnarounds > expect_turnarounds || expect_turnarounds > turnarounds + 1)
+        fail("turnaround count off before reset");
+      if (row_hits > expect_row_hits || expect_row_hits > row_hits + 1)
+        fail("row hit count off before reset");
+      expect_turnarounds = turnarounds;
+      expect_row_hits = row_hits;
+      clock_count <= 0;
+      for (int e = 0; e < QUEUE_DEPTH; e++) begin
+        rd_q[e].valid = 0;
+        wr_q[e].valid = 0;
+        rd_q[e].pend  = 0;
+        wr_q[e].pend  = 0;
+      end
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        last_act_row[b] = -1;
+        row_used[b] = 0;
+      end
+      last_dir  = 0;
+      hold_prev = 0;
+      rq_hold_pos <= 0;
+      drive_queues();
+    end else begin
+      clock_count <= clock_count + 1;
+
+      // Port commands of the clock that ends here
+      if (sc_row_valid && sc_row_cmd == RSD_CMD_ACT) begin
+        last_act_row[sc_row_bank] = sc_row_row;
+        row_used[sc_row_bank] = 0;
+      end
+      for (int s = 0; s < 2; s++) if (sc_col_valid[s]) take_grant(s);
+      if (sc_col_valid != 0) begin
+        if (sc_col_write[0] != last_dir) expect_turnarounds++;
+        last_dir = sc_col_write[0];
+      end
+      if (sc_col_valid == 2'b11) pair_clocks++;
+      begin
+        bit hit;
+        hit = 0;
+        for (int s = 0; s < 2; s++) begin
+          if (sc_col_valid[s]) begin
+            if (row_used[sc_col_bank[s*RSD_BANK_W+:RSD_BANK_W]]) hit = 1;
+          end
+        end
+        for (int s = 0; s < 2; s++) begin
+          if (sc_col_valid[s]) row_used[sc_col_bank[s*RSD_BANK_W+:RSD_BANK_W]] = 1;
+        end
+        if (hit) expect_row_hits++;
+      end
+      if (sc_stat_turnaround) turnarounds++;
+      if (sc_stat_row_hit) row_hits++;
+      hold_prev = rq_hold_pos;
+
+      // Retire and allocate
+      for (int e = 0; e < QUEUE_DEPTH; e++) begin
+        if (rd_q[e].valid && rd_q[e].pend == 0) begin
+          if (rd_q[e].free_at < 0) rd_q[e].free_at = clock_count + $urandom_range(1, 4);
+          else if (clock_count >= rd_q[e].free_at) rd_q[e].valid = 0;
+        end
+        if (wr_q[e].valid && wr_q[e].pend == 0) wr_q[e].valid = 0;
+        if (rd_q[e].valid && clock_count - rd_q[e].alloc_at > watchdog)
+          fail($sformatf("read entry %0d waited past %0d clocks", e, watchdog));
+        if (wr_q[e].valid && clock_count - wr_q[e].alloc_at > watchdog)
+          fail($sformatf("write entry %0d waited past %0d clocks", e, watchdog));
+      end
+      if (traffic_on) begin
+        if ($urandom_range(0, 99) < write_percent) begin
+          for (int e = 0; e < QUEUE_DEPTH; e++) begin
+            if (!wr_q[e].valid) begin
+              wr_q[e] = new_entry(1);
+              break;
+            end
+          end
+        end
+        if ($urandom_range(0, 99) < read_percent) begin
+          for (int e = 0; e < QUEUE_DEPTH; e++) begin
+            if (!rd_q[e].valid) begin
+              rd_q[e] = new_entry(0);
+              break;
+            end
+          end
+        end
+      end
+      rq_hold_pos <= ($urandom_range(0, 99) < hold_percent) ? COLS'(1 << $urandom_range(0, 3)) : 0;
+      drive_queues();
+    end
+  end
+
+  // OPTIONAL COMMAND TRACE
+  longint trace_from;
+  initial if (!$value$plusargs("trace=%d", trace_from)) trace_from = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && trace_from >= 0 && clock_count >= trace_from && clock_count < trace_from + 200) begin
+      $display(
+          "%0d mode=%0d row=%0d/%0d/b%0d col=%b/w%b/b%0d,%0d/e%0d,%0d/p%0d,%0d rdv=%0d wrv=%0d",
+          clock_count, sc_write_mode, sc_row_valid, sc_row_cmd, sc_row_bank, sc_col_valid,
+          sc_col_write, sc_col_bank[5:0], sc_col_bank[11:6], sc_col_entry[ENTRY_W-1:0],
+          sc_col_entry[2*ENTRY_W-1:ENTRY_W], sc_col_pos[1:0], sc_col_pos[3:2],
+          $countones(rq_rd_pend), $countones(rq_wr_pend));
+    end
+  end
+
+  // REFRESH REQUEST MODEL
+  // A REFpb request waits for its bank to close and turns into a PRE when an ACT got in first.
+  // One request in ten is an all-bank refresh, PREA then REFab.
+  logic [RSD_ROW_CMD_W-1:0] ref_cmd_prev;
+  logic [RSD_BANK_W-1:0] ref_bank_prev;
+  longint ref_since;
+  longint ref_done;
+  longint ref_next_at;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ref_req_valid <= 0;
+      ref_req_cmd <= RSD_CMD_REFPB;
+      ref_req_bank <= 0;
+      ref_req_forced <= 0;
+      ref_next_at = 50;
+    end else begin
+      if (sc_ref_ack) begin
+        if (!sc_row_valid || sc_row_cmd != ref_cmd_prev || sc_row_bank != ref_bank_prev)
+          fail("refresh ack without its command");
+      end
+      ref_cmd_prev  = ref_req_cmd;
+      ref_bank_prev = ref_req_bank;
+      if (ref_req_valid && sc_ref_ack) begin
+        if (ref_req_cmd == RSD_CMD_PRE) begin
+          ref_req_cmd <= RSD_CMD_REFPB;
+          ref_cmd_prev = RSD_CMD_REFPB;
+        end else if (ref_req_cmd == RSD_CMD_PREA) begin
+          ref_req_cmd <= RSD_CMD_REFAB;
+          ref_cmd_prev = RSD_CMD_REFAB;
+        end else begin
+          ref_req_valid <= 0;
+          ref_done++;
+          ref_next_at = clock_count + ref_interval;
+        end
+      end else if (ref_req_valid) begin
+        // A request turns forced after a while, as refresh debt would make it.
+        if (clock_count - ref_since > 4000) fail("refresh request starved");
+        if (clock_count - ref_since > 400) ref_req_forced <= 1;
+        if (ref_req_cmd == RSD_CMD_REFPB && bk_open[ref_req_bank]) begin
+          ref_req_cmd <= RSD_CMD_PRE;
+          ref_cmd_prev = RSD_CMD_PRE;
+        end else if (ref_req_cmd == RSD_CMD_PRE && !bk_open[ref_req_bank]) begin
+          ref_req_cmd <= RSD_CMD_REFPB;
+          ref_cmd_prev = RSD_CMD_REFPB;
+        end
+      end else if (ref_interval != 0 && clock_count >= ref_next_at) begin
+        int b;
+        b = sequential ? $urandom_range(0, 3) << RSD_BA_W : pick_bank();
+        ref_req_valid <= 1;
+        ref_req_bank  <= RSD_BANK_W'(b);
+        if ($urandom_range(0, 9) == 0) ref_req_cmd <= RSD_CMD_PREA;
+        else ref_req_cmd <= bk_open[b] ? RSD_CMD_PRE : RSD_CMD_REFPB;
+        ref_req_forced <= $urandom_range(0, 99) < forced_percent;
+        ref_since = clock_count;
+      end
+    end
+  end
+
+  // CHANNEL STOP MODEL
+  // A stop closes every bank with PREA and writes one mode register, as an update would.
+  int stop_phase;
+  longint stop_at;
+  longint stops_done;
+  logic init_stop_prev;
+  logic [RSD_ROW_CMD_W-1:0] init_cmd_prev;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_stop <= 0;
+      init_req_valid <= 0;
+      init_req_cmd <= RSD_CMD_PREA;
+      init_req_mr <= 0;
+      init_req_value <= 0;
+      stop_phase = 0;
+      stop_at = 2000;
+      init_stop_prev = 0;
+    end else begin
+      if (init_stop_prev && (sc_col_valid != 0)) fail("column command during a channel stop");
+      if (init_stop_prev && sc_row_valid && !sc_ref_ack && !sc_init_ack)
+        fail("queue row command during a channel stop");
+      if (sc_init_ack && (!sc_row_valid || sc_row_cmd != init_cmd_prev))
+        fail("init ack without its command");
+      if (sc_init_ack && sc_row_cmd == RSD_CMD_MRS && (sc_row_mr != 4'd3 || sc_row_value != 8'h5a))
+        fail("mode register fields lost");
+      init_stop_prev = init_stop;
+      init_cmd_prev  = init_req_cmd;
+      case (stop_phase)
+        0: begin
+          if (stop_interval != 0 && clock_count >= stop_at) begin
+            init_stop <= 1;
+            stop_phase = 1;
+            stop_at = clock_count + 8;
+          end
+        end
+        1: begin
+          if (clock_count >= stop_at) begin
+            init_req_valid <= 1;
+            init_req_cmd   <= RSD_CMD_PREA;
+            init_cmd_prev = RSD_CMD_PREA;
+            stop_phase = 2;
+            stop_at = clock_count;
+          end
+        end
+        2: begin
+          if (sc_init_ack) begin
+            init_req_cmd <= RSD_CMD_MRS;
+            init_req_mr <= 4'd3;
+            init_req_value <= 8'h5a;
+            stop_phase = 3;
+          end else if (clock_count - stop_at > 2000) fail("PREA request starved");
+        end
+        3: begin
+          if (sc_init_ack) begin
+            init_req_valid <= 0;
+            stop_phase = 4;
+            stop_at = clock_count + $urandom_range(5, 40);
+          end else if (clock_count - stop_at > 2000) fail("MRS request starved");
+        end
+        default: begin
+          if (clock_count >= stop_at) begin
+            init_stop <= 0;
+            stop_phase = 0;
+            stops_done++;
+            stop_at = clock_count + stop_interval + $urandom_range(0, stop_interval);
+          end
+        end
+      endcase
+    end
+  end
+
+  // TEST SEQUENCE
+  task automatic set_defaults();
+    run_clocks = 20000;
+    drain_clocks = 6000;
+    bank_span = NUM_BANKS;
+    rows_per_bank = 4;
+    read_percent = 60;
+    write_percent = 30;
+    partial_percent = 10;
+    block_percent = 10;
+    rmw_percent = 10;
+    hold_percent = 2;
+    urgent_age = 600;
+    watchdog = 5000;
+    ref_interval = 0;
+    forced_percent = 0;
+    stop_interval = 0;
+    policy = RSD_POLICY_CLOSED;
+    wr_high = 24 * QUEUE_DEPTH / 32;
+    wr_low = 8 * QUEUE_DEPTH / 32;
+    idle_close = 0;
+    full_chunks = 0;
+    reset_period = 0;
+    sequential = 0;
+    stream_count = 0;
+    min_columns = 0.0;
+  endtask
+
+  task automatic configure();
+    case (test_name)
+      "closed_random": ;
+      "closed_hot": begin
+        bank_span = 3;
+        rows_per_bank = 3;
+        urgent_age = 200;
+        block_percent = 20;
+      end
+      "closed_refresh": begin
+        bank_span = 16;
+        ref_interval = 40;
+        forced_percent = 30;
+        stop_interval = 1500;
+      end
+      "closed_writes": begin
+        read_percent = 20;
+        write_percent = 70;
+        partial_percent = 30;
+      end
+      "open_random": begin
+        policy = RSD_POLICY_OPEN;
+        idle_close = 40;
+      end
+      "open_refresh": begin
+        policy = RSD_POLICY_OPEN;
+        bank_span = 16;
+        idle_close = 0;
+        ref_interval = 40;
+        forced_percent = 30;
+        stop_interval = 1500;
+      end
+      "adaptive_random": begin
+        policy = RSD_POLICY_ADAPTIVE;
+        idle_close = 20;
+      end
+      "adaptive_hot": begin
+        policy = RSD_POLICY_ADAPTIVE;
+        idle_close = 20;
+        bank_span = 3;
+        rows_per_bank = 3;
+        urgent_age = 200;
+        block_percent = 20;
+      end
+      "adaptive_stream": begin
+        policy = RSD_POLICY_ADAPTIVE;
+        idle_close = 20;
+        read_percent = 100;
+        write_percent = 0;
+        sequential = 1;
+        full_chunks = 1;
+        block_percent = 0;
+        rmw_percent = 0;
+        hold_percent = 0;
+        // Two columns per clock less the pipeline refill after each chunk, which a
+        // depth of 8 cannot hide.
+        min_columns = (QUEUE_DEPTH >= 32) ? 1.8 : 1.4;
+      end
+      "open_stream_refresh": begin
+        policy = RSD_POLICY_OPEN;
+        read_percent = 100;
+        write_percent = 0;
+        sequential = 1;
+        full_chunks = 1;
+        block_percent = 0;
+        rmw_percent = 0;
+        ref_interval = 60;
+        forced_percent = 100;
+      end
+      "reset_traffic": begin
+        policy = RSD_POLICY_ADAPTIVE;
+        idle_close = 20;
+        ref_interval = 60;
+        forced_percent = 20;
+        stop_interval = 1500;
+        reset_period = 6000;
+      end
+      "adaptive_mixed": begin
+        policy = RSD_POLICY_ADAPTIVE;
+        idle_close = 20;
+        read_percent = 40;
+        write_percent = 20;
+        rows_per_bank = 2;
+        full_chunks = 1;
+      end
+      default: begin
+        $display("FAIL %s: unknown test", test_name);
+        $finish;
+      end
+    endcase
+  endtask
+
+  initial begin
+    errors = 0;
+    first_error = "";
+    next_seq = 0;
+    served_columns = 0;
+    resets = 0;
+    ref_done = 0;
+    stops_done = 0;
+    expect_turnarounds = 0;
+    expect_row_hits = 0;
+    pair_clocks = 0;
+    issued_reads = 0;
+    issued_writes = 0;
+    allocated = 0;
+    turnarounds = 0;
+    row_hits = 0;
+    traffic_on = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "closed_random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    set_defaults();
+    configure();
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    #1 rst_n = 1'b1;
+    traffic_on = 1;
+    for (int k = 1; k <= run_clocks; k++) begin
+      @(posedge clk);
+      if (reset_period != 0 && k % reset_period == 0) begin
+        #1 rst_n = 1'b0;
+        repeat (3) @(posedge clk);
+        #1 rst_n = 1'b1;
+        resets++;
+      end
+    end
+    traffic_on = 0;
+    for (int k = 0; k < drain_clocks; k++) begin
+      bit empty;
+      @(posedge clk);
+      empty = 1;
+      for (int e = 0; e < QUEUE_DEPTH; e++) if (rd_q[e].valid || wr_q[e].valid) empty = 0;
+      if (empty) break;
+    end
+    repeat (3) @(posedge clk);
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      if (rd_q[e].valid) fail($sformatf("read entry %0d never served", e));
+      if (wr_q[e].valid) fail($sformatf("write entry %0d never served", e));
+    end
+    if (ref_interval != 0 && ref_done == 0) fail("no refresh went out");
+    if (stop_interval != 0 && stops_done == 0) fail("no channel stop completed");
+    if (served_columns == 0) fail("no column issued");
+    if (reset_period != 0 && resets == 0) fail("no reset under traffic");
+    if (turnarounds != expect_turnarounds)
+      fail($sformatf(
+           "%0d turnarounds counted, %0d seen on the port", turnarounds, expect_turnarounds));
+    if (row_hits != expect_row_hits)
+      fail($sformatf("%0d row hits counted, %0d seen on the port", row_hits, expect_row_hits));
+    if (policy == RSD_POLICY_CLOSED && expect_row_hits != 0) fail("row hit under closed page");
+    if (real'(served_columns) < min_columns * real'(run_clocks))
+      fail($sformatf(
+           "%0.2f columns per clock, below %0.2f",
+           real'(served_columns) / real'(run_clocks),
+           min_columns
+           ));
+    $display("%s: %0d chunks, %0d reads, %0d writes, %0d paired clocks, %0d clocks", test_name,
+             allocated, issued_reads, issued_writes, pair_clocks, clock_count);
+    $display("%s: %0d turnarounds, %0d row hits, %0d refreshes, %0d stops", test_name, turnarounds,
+             row_hits, ref_done, stops_done);
+    if (u_timing.errors != 0) begin
+      $display("FAIL %s: timing, %s", test_name, u_timing.first_error);
+      $fatal(1);
+    end
+    if (errors != 0) begin
+      $display("FAIL %s: %s", test_name, first_error);
+      $fatal(1);
+    end
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,400 @@
+// Stage 2 of the scheduler, picking column and row candidates by age.
+module rsd_sched_pick #(
+    parameter integer QUEUE_DEPTH = 32,
+    parameter integer ROW_W = 15
+) (
+    clk,
+    rst_n,
+    write_mode,
+    rd_issue_s1,
+    rd_bank_s1,
+    rd_row_s1,
+    rd_chunk_s1,
+    rd_hit_s1,
+    rd_urgent_s1,
+    rd_act_s1,
+    rd_pre_s1,
+    rd_keep_s1,
+    rd_col_ok_s1,
+    rd_ahead_s1,
+    wr_issue_s1,
+    wr_bank_s1,
+    wr_row_s1,
+    wr_chunk_s1,
+    wr_hit_s1,
+    wr_urgent_s1,
+    wr_act_s1,
+    wr_pre_s1,
+    wr_keep_s1,
+    wr_col_ok_s1,
+    wr_ahead_s1,
+    idle_valid_s1,
+    idle_bank_s1,
+    cand_valid_s2,
+    cand_write_s2,
+    cand_entry_s2,
+    cand_mask_s2,
+    cand_bank_s2,
+    cand_chunk_s2,
+    cand_urgent_s2,
+    cand_keep_s2,
+    row_valid_s2,
+    row_act_s2,
+    row_bank_s2,
+    row_row_s2,
+    row_urgent_s2,
+    idle_valid_s2,
+    idle_bank_s2
+);
+
+  `include "rsd_defs.vh"
+
+  localparam integer ENTRY_W = $clog2(QUEUE_DEPTH);
+  localparam integer NUM_GROUPS = 1 << RSD_BG_W;
+  localparam integer NUM_RANKS = 2;  // first and second candidate of a bank group
+  localparam integer NUM_CANDS = NUM_GROUPS * NUM_RANKS;
+  localparam integer NUM_ROW_CANDS = 4;  // first and second of each direction
+  localparam integer GROUP_W = RSD_BG_W;
+  localparam integer COL_PACK_W = ENTRY_W + RSD_CHUNK_COLS + RSD_BANK_W + RSD_CHUNK_W + 2;
+  localparam integer ROW_PACK_W = 1 + RSD_BANK_W + ROW_W + 1;
+
+  // Column candidate fields, low to high
+  localparam integer CP_ENTRY = 0;
+  localparam integer CP_MASK = CP_ENTRY + ENTRY_W;
+  localparam integer CP_BANK = CP_MASK + RSD_CHUNK_COLS;
+  localparam integer CP_CHUNK = CP_BANK + RSD_BANK_W;
+  localparam integer CP_URGENT = CP_CHUNK + RSD_CHUNK_W;
+  localparam integer CP_KEEP = CP_URGENT + 1;
+
+  // Row candidate fields, low to high
+  localparam integer RP_ACT = 0;
+  localparam integer RP_BANK = RP_ACT + 1;
+  localparam integer RP_ROW = RP_BANK + RSD_BANK_W;
+  localparam integer RP_URGENT = RP_ROW + ROW_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire write_mode;
+
+  // READ ENTRIES FROM STAGE 1
+  input wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rd_issue_s1;
+  input wire [QUEUE_DEPTH*RSD_BANK_W-1:0] rd_bank_s1;
+  input wire [QUEUE_DEPTH*ROW_W-1:0] rd_row_s1;
+  input wire [QUEUE_DEPTH*RSD_CHUNK_W-1:0] rd_chunk_s1;
+  input wire [QUEUE_DEPTH-1:0] rd_hit_s1;
+  input wire [QUEUE_DEPTH-1:0] rd_urgent_s1;
+  input wire [QUEUE_DEPTH-1:0] rd_act_s1;
+  input wire [QUEUE_DEPTH-1:0] rd_pre_s1;
+  input wire [QUEUE_DEPTH-1:0] rd_keep_s1;
+  input wire [RSD_NUM_SLOTS*QUEUE_DEPTH-1:0] rd_col_ok_s1;
+  input wire [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rd_ahead_s1;
+
+  // WRITE ENTRIES FROM STAGE 1
+  input wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] wr_issue_s1;
+  input wire [QUEUE_DEPTH*RSD_BANK_W-1:0] wr_bank_s1;
+  input wire [QUEUE_DEPTH*ROW_W-1:0] wr_row_s1;
+  input wire [QUEUE_DEPTH*RSD_CHUNK_W-1:0] wr_chunk_s1;
+  input wire [QUEUE_DEPTH-1:0] wr_hit_s1;
+  input wire [QUEUE_DEPTH-1:0] wr_urgent_s1;
+  input wire [QUEUE_DEPTH-1:0] wr_act_s1;
+  input wire [QUEUE_DEPTH-1:0] wr_pre_s1;
+  input wire [QUEUE_DEPTH-1:0] wr_keep_s1;
+  input wire [RSD_NUM_SLOTS*QUEUE_DEPTH-1:0] wr_col_ok_s1;
+  input wire [QUEUE_DEPTH*QUEUE_DEPTH-1:0] wr_ahead_s1;
+
+  // IDLE ROW FROM STAGE 1
+  input wire idle_valid_s1;
+  input wire [RSD_BANK_W-1:0] idle_bank_s1;
+
+  // COLUMN CANDIDATES, TWO PER BANK GROUP
+  output reg [NUM_CANDS-1:0] cand_valid_s2;  // [group*2+rank]
+  output reg cand_write_s2;
+  output reg [NUM_CANDS*ENTRY_W-1:0] cand_entry_s2;
+  output reg [NUM_CANDS*RSD_CHUNK_COLS-1:0] cand_mask_s2;  // issuable columns
+  output reg [NUM_CANDS*RSD_BANK_W-1:0] cand_bank_s2;
+  output reg [NUM_CANDS*RSD_CHUNK_W-1:0] cand_chunk_s2;
+  output reg [NUM_CANDS-1:0] cand_urgent_s2;
+  output reg [NUM_CANDS-1:0] cand_keep_s2;  // another entry hits the row
+
+  // ROW CANDIDATES IN ORDER OF PREFERENCE
+  output reg [NUM_ROW_CANDS-1:0] row_valid_s2;
+  output reg [NUM_ROW_CANDS-1:0] row_act_s2;  // ACT, else PRE
+  output reg [NUM_ROW_CANDS*RSD_BANK_W-1:0] row_bank_s2;
+  output reg [NUM_ROW_CANDS*ROW_W-1:0] row_row_s2;
+  output reg [NUM_ROW_CANDS-1:0] row_urgent_s2;
+
+  // IDLE ROW TO CLOSE
+  output reg idle_valid_s2;
+  output reg [RSD_BANK_W-1:0] idle_bank_s2;
+
+  genvar gentry;
+  genvar slot;
+
+  // Packed entry fields
+  wire [QUEUE_DEPTH*COL_PACK_W-1:0] rd_col_pack;
+  wire [QUEUE_DEPTH*COL_PACK_W-1:0] wr_col_pack;
+  wire [QUEUE_DEPTH*ROW_PACK_W-1:0] rd_row_pack;
+  wire [QUEUE_DEPTH*ROW_PACK_W-1:0] wr_row_pack;
+  wire [QUEUE_DEPTH-1:0] rd_col_ready;
+  wire [QUEUE_DEPTH-1:0] wr_col_ready;
+
+  generate
+    for (gentry = 0; gentry < QUEUE_DEPTH; gentry = gentry + 1) begin : g_pack
+      localparam [ENTRY_W-1:0] NUMBER = gentry;
+      wire [RSD_NUM_SLOTS-1:0] rd_slots_ok;
+      wire [RSD_NUM_SLOTS-1:0] wr_slots_ok;
+
+      for (slot = 0; slot < RSD_NUM_SLOTS; slot = slot + 1) begin : g_slot
+        assign rd_slots_ok[slot] = rd_col_ok_s1[slot*QUEUE_DEPTH+gentry];
+        assign wr_slots_ok[slot] = wr_col_ok_s1[slot*QUEUE_DEPTH+gentry];
+      end
+
+      assign rd_col_ready[gentry] = rd_hit_s1[gentry] & (|rd_slots_ok) &
+          (|rd_issue_s1[gentry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS]);
+      assign wr_col_ready[gentry] = wr_hit_s1[gentry] & (|wr_slots_ok) &
+          (|wr_issue_s1[gentry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS]);
+
+      assign rd_col_pack[gentry*COL_PACK_W+:COL_PACK_W] = {
+        rd_keep_s1[gentry],
+        rd_urgent_s1[gentry],
+        rd_chunk_s1[gentry*RSD_CHUNK_W+:RSD_CHUNK_W],
+        rd_bank_s1[gentry*RSD_BANK_W+:RSD_BANK_W],
+        rd_issue_s1[gentry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS],
+        NUMBER
+      };
+      assign wr_col_pack[gentry*COL_PACK_W+:COL_PACK_W] = {
+        wr_keep_s1[gentry],
+        wr_urgent_s1[gentry],
+        wr_chunk_s1[gentry*RSD_CHUNK_W+:RSD_CHUNK_W],
+        wr_bank_s1[gentry*RSD_BANK_W+:RSD_BANK_W],
+        wr_issue_s1[gentry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS],
+        NUMBER
+      };
+      assign rd_row_pack[gentry*ROW_PACK_W+:ROW_PACK_W] = {
+        rd_urgent_s1[gentry],
+        rd_row_s1[gentry*ROW_W+:ROW_W],
+        rd_bank_s1[gentry*RSD_BANK_W+:RSD_BANK_W],
+        rd_act_s1[gentry]
+      };
+      assign wr_row_pack[gentry*ROW_PACK_W+:ROW_PACK_W] = {
+        wr_urgent_s1[gentry],
+        wr_row_s1[gentry*ROW_W+:ROW_W],
+        wr_bank_s1[gentry*RSD_BANK_W+:RSD_BANK_W],
+        wr_act_s1[gentry]
+      };
+    end
+  endgenerate
+
+  // Column candidates of the current direction
+  wire [QUEUE_DEPTH-1:0] col_ready;
+  wire [QUEUE_DEPTH*QUEUE_DEPTH-1:0] col_ahead;
+  wire [QUEUE_DEPTH*COL_PACK_W-1:0] col_pack;
+
+  assign col_ready = write_mode ? wr_col_ready : rd_col_ready;
+  assign col_ahead = write_mode ? wr_ahead_s1 : rd_ahead_s1;
+  assign col_pack  = write_mode ? wr_col_pack : rd_col_pack;
+
+  wire [NUM_CANDS-1:0] cand_valid_d;
+  wire [NUM_CANDS*COL_PACK_W-1:0] cand_pack_d;
+
+  genvar group;
+  generate
+    for (group = 0; group < NUM_GROUPS; group = group + 1) begin : g_group
+      wire [QUEUE_DEPTH-1:0] group_ready;
+      wire [QUEUE_DEPTH-1:0] first;
+      wire [QUEUE_DEPTH-1:0] second;
+
+      for (gentry = 0; gentry < QUEUE_DEPTH; gentry = gentry + 1) begin : g_member
+        assign group_ready[gentry] = col_ready[gentry] &
+            (col_pack[gentry*COL_PACK_W+CP_BANK+RSD_BA_W+:GROUP_W] == group);
+      end
+
+      rsd_sched_oldest #(
+          .NUM_ENTRIES(QUEUE_DEPTH)
+      ) u_oldest (
+          .ready (group_ready),
+          .ahead (col_ahead),
+          .first (first),
+          .second(second)
+      );
+
+      rsd_sched_select #(
+          .NUM_ENTRIES(QUEUE_DEPTH),
+          .WIDTH(COL_PACK_W)
+      ) u_select_first (
+          .select(first),
+          .data  (col_pack),
+          .result(cand_pack_d[(group*NUM_RANKS)*COL_PACK_W+:COL_PACK_W])
+      );
+
+      rsd_sched_select #(
+          .NUM_ENTRIES(QUEUE_DEPTH),
+          .WIDTH(COL_PACK_W)
+      ) u_select_second (
+          .select(second),
+          .data  (col_pack),
+          .result(cand_pack_d[(group*NUM_RANKS+1)*COL_PACK_W+:COL_PACK_W])
+      );
+
+      assign cand_valid_d[group*NUM_RANKS]   = |first;
+      assign cand_valid_d[group*NUM_RANKS+1] = |second;
+    end
+  endgenerate
+
+  // Row candidates of both directions
+  wire [QUEUE_DEPTH-1:0] rd_row_first;
+  wire [QUEUE_DEPTH-1:0] rd_row_second;
+  wire [QUEUE_DEPTH-1:0] wr_row_first;
+  wire [QUEUE_DEPTH-1:0] wr_row_second;
+  wire [ ROW_PACK_W-1:0] rd_row_pick;
+  wire [ ROW_PACK_W-1:0] rd_row_spare;
+  wire [ ROW_PACK_W-1:0] wr_row_pick;
+  wire [ ROW_PACK_W-1:0] wr_row_spare;
+
+  rsd_sched_oldest #(
+      .NUM_ENTRIES(QUEUE_DEPTH)
+  ) u_rd_row_oldest (
+      .ready (rd_act_s1 | rd_pre_s1),
+      .ahead (rd_ahead_s1),
+      .first (rd_row_first),
+      .second(rd_row_second)
+  );
+
+  rsd_sched_oldest #(
+      .NUM_ENTRIES(QUEUE_DEPTH)
+  ) u_wr_row_oldest (
+      .ready (wr_act_s1 | wr_pre_s1),
+      .ahead (wr_ahead_s1),
+      .first (wr_row_first),
+      .second(wr_row_second)
+  );
+
+  rsd_sched_select #(
+      .NUM_ENTRIES(QUEUE_DEPTH),
+      .WIDTH(ROW_PACK_W)
+  ) u_rd_row_select (
+      .select(rd_row_first),
+      .data  (rd_row_pack),
+      .result(rd_row_pick)
+  );
+
+  rsd_sched_select #(
+      .NUM_ENTRIES(QUEUE_DEPTH),
+      .WIDTH(ROW_PACK_W)
+  ) u_rd_row_spare (
+      .select(rd_row_second),
+      .data  (rd_row_pack),
+      .result(rd_row_spare)
+  );
+
+  rsd_sched_select #(
+      .NUM_ENTRIES(QUEUE_DEPTH),
+      .WIDTH(ROW_PACK_W)
+  ) u_wr_row_select (
+      .select(wr_row_first),
+      .data  (wr_row_pack),
+      .result(wr_row_pick)
+  );
+
+  rsd_sched_select #(
+      .NUM_ENTRIES(QUEUE_DEPTH),
+      .WIDTH(ROW_PACK_W)
+  ) u_wr_row_spare (
+      .select(wr_row_second),
+      .data  (wr_row_pack),
+      .result(wr_row_spare)
+  );
+
+  // Row candidates in order of preference
+  // Urgency decides between the directions, then the current mode.
+  wire rd_row_any;
+  wire wr_row_any;
+  wire row_pick_write;
+  wire [NUM_ROW_CANDS-1:0] row_valid_d;
+  wire [NUM_ROW_CANDS*ROW_PACK_W-1:0] row_pack_d;
+
+  assign rd_row_any = |rd_row_first;
+  assign wr_row_any = |wr_row_first;
+  assign row_pick_write = wr_row_any & (~rd_row_any |
+      (wr_row_pick[RP_URGENT] & ~rd_row_pick[RP_URGENT]) |
+      (write_mode & ~(rd_row_pick[RP_URGENT] & ~wr_row_pick[RP_URGENT])));
+  assign row_valid_d = row_pick_write ?
+      {|rd_row_second, rd_row_any, |wr_row_second, wr_row_any} :
+      {|wr_row_second, wr_row_any, |rd_row_second, rd_row_any};
+  assign row_pack_d = row_pick_write ?
+      {rd_row_spare, rd_row_pick, wr_row_spare, wr_row_pick} :
+      {wr_row_spare, wr_row_pick, rd_row_spare, rd_row_pick};
+
+  // UNPACKED FIELDS
+  wire [NUM_CANDS*ENTRY_W-1:0] cand_entry_d;
+  wire [NUM_CANDS*RSD_CHUNK_COLS-1:0] cand_mask_d;
+  wire [NUM_CANDS*RSD_BANK_W-1:0] cand_bank_d;
+  wire [NUM_CANDS*RSD_CHUNK_W-1:0] cand_chunk_d;
+  wire [NUM_CANDS-1:0] cand_urgent_d;
+  wire [NUM_CANDS-1:0] cand_keep_d;
+  wire [NUM_ROW_CANDS-1:0] row_act_d;
+  wire [NUM_ROW_CANDS*RSD_BANK_W-1:0] row_bank_d;
+  wire [NUM_ROW_CANDS*ROW_W-1:0] row_row_d;
+  wire [NUM_ROW_CANDS-1:0] row_urgent_d;
+
+  genvar cand;
+  genvar row_cand;
+  generate
+    for (cand = 0; cand < NUM_CANDS; cand = cand + 1) begin : g_cand_fields
+      assign cand_entry_d[cand*ENTRY_W+:ENTRY_W] = cand_pack_d[cand*COL_PACK_W+CP_ENTRY+:ENTRY_W];
+      assign cand_mask_d[cand*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] =
+          cand_pack_d[cand*COL_PACK_W+CP_MASK+:RSD_CHUNK_COLS];
+      assign cand_bank_d[cand*RSD_BANK_W+:RSD_BANK_W] =
+          cand_pack_d[cand*COL_PACK_W+CP_BANK+:RSD_BANK_W];
+      assign cand_chunk_d[cand*RSD_CHUNK_W+:RSD_CHUNK_W] =
+          cand_pack_d[cand*COL_PACK_W+CP_CHUNK+:RSD_CHUNK_W];
+      assign cand_urgent_d[cand] = cand_pack_d[cand*COL_PACK_W+CP_URGENT];
+      assign cand_keep_d[cand] = cand_pack_d[cand*COL_PACK_W+CP_KEEP];
+    end
+    for (row_cand = 0; row_cand < NUM_ROW_CANDS; row_cand = row_cand + 1) begin : g_row_fields
+      assign row_act_d[row_cand] = row_pack_d[row_cand*ROW_PACK_W+RP_ACT];
+      assign row_bank_d[row_cand*RSD_BANK_W+:RSD_BANK_W] =
+          row_pack_d[row_cand*ROW_PACK_W+RP_BANK+:RSD_BANK_W];
+      assign row_row_d[row_cand*ROW_W+:ROW_W] = row_pack_d[row_cand*ROW_PACK_W+RP_ROW+:ROW_W];
+      assign row_urgent_d[row_cand] = row_pack_d[row_cand*ROW_PACK_W+RP_URGENT];
+    end
+  endgenerate
+
+  // STAGE 2 REGISTERS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid_s2  <= {NUM_CANDS{1'b0}};
+      cand_write_s2  <= 1'b0;
+      cand_entry_s2  <= {(NUM_CANDS * ENTRY_W) {1'b0}};
+      cand_mask_s2   <= {(NUM_CANDS * RSD_CHUNK_COLS) {1'b0}};
+      cand_bank_s2   <= {(NUM_CANDS * RSD_BANK_W) {1'b0}};
+      cand_chunk_s2  <= {(NUM_CANDS * RSD_CHUNK_W) {1'b0}};
+      cand_urgent_s2 <= {NUM_CANDS{1'b0}};
+      cand_keep_s2   <= {NUM_CANDS{1'b0}};
+      row_valid_s2   <= {NUM_ROW_CANDS{1'b0}};
+      row_act_s2     <= {NUM_ROW_CANDS{1'b0}};
+      row_bank_s2    <= {(NUM_ROW_CANDS * RSD_BANK_W) {1'b0}};
+      row_row_s2     <= {(NUM_ROW_CANDS * ROW_W) {1'b0}};
+      row_urgent_s2  <= {NUM_ROW_CANDS{1'b0}};
+      idle_valid_s2  <= 1'b0;
+      idle_bank_s2   <= {RSD_BANK_W{1'b0}};
+    end else begin
+      cand_valid_s2  <= cand_valid_d;
+      cand_write_s2  <= write_mode;
+      cand_entry_s2  <= cand_entry_d;
+      cand_mask_s2   <= cand_mask_d;
+      cand_bank_s2   <= cand_bank_d;
+      cand_chunk_s2  <= cand_chunk_d;
+      cand_urgent_s2 <= cand_urgent_d;
+      cand_keep_s2   <= cand_keep_d;
+      row_valid_s2   <= row_valid_d;
+      row_act_s2     <= row_act_d;
+      row_bank_s2    <= row_bank_d;
+      row_row_s2     <= row_row_d;
+      row_urgent_s2  <= row_urgent_d;
+      idle_valid_s2  <= idle_valid_s1;
+      idle_bank_s2   <= idle_bank_s1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,397 @@
+// Stage 1 of the scheduler, registering entry state and bank readiness.
+module rsd_sched_state #(
+    parameter integer NUM_BANKS = 48,
+    parameter integer QUEUE_DEPTH = 32,
+    parameter integer ROW_W = 15
+) (
+    clk,
+    rst_n,
+    cfg_idle_close,
+    rq_rd_pend,
+    rq_rd_issue,
+    rq_rd_bank,
+    rq_rd_row,
+    rq_rd_chunk,
+    rq_rd_hit,
+    rq_rd_older,
+    rq_rd_urgent,
+    rq_rd_rmw,
+    rq_wr_pend,
+    rq_wr_issue,
+    rq_wr_bank,
+    rq_wr_row,
+    rq_wr_chunk,
+    rq_wr_hit,
+    rq_wr_older,
+    rq_wr_urgent,
+    bk_open,
+    bk_act_ok,
+    bk_pre_ok,
+    bk_rd_ok,
+    bk_wr_ok,
+    sc_col_valid,
+    sc_col_bank,
+    rd_issue_s1,
+    rd_bank_s1,
+    rd_row_s1,
+    rd_chunk_s1,
+    rd_hit_s1,
+    rd_urgent_s1,
+    rd_act_s1,
+    rd_pre_s1,
+    rd_alive_s1,
+    rd_keep_s1,
+    rd_col_ok_s1,
+    rd_ahead_s1,
+    wr_issue_s1,
+    wr_bank_s1,
+    wr_row_s1,
+    wr_chunk_s1,
+    wr_hit_s1,
+    wr_urgent_s1,
+    wr_act_s1,
+    wr_pre_s1,
+    wr_alive_s1,
+    wr_keep_s1,
+    wr_col_ok_s1,
+    wr_ahead_s1,
+    idle_valid_s1,
+    idle_bank_s1
+);
+
+  `include "rsd_defs.vh"
+
+  localparam integer NUM_CODES = 1 << RSD_BANK_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [RSD_TIMER_W-1:0] cfg_idle_close;  // clocks before an idle row closes, 0 disables
+
+  // ENTRY STATE FROM RSD_RQ
+  input wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rq_rd_pend;
+  input wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rq_rd_issue;
+  input wire [QUEUE_DEPTH*RSD_BANK_W-1:0] rq_rd_bank;
+  input wire [QUEUE_DEPTH*ROW_W-1:0] rq_rd_row;
+  input wire [QUEUE_DEPTH*RSD_CHUNK_W-1:0] rq_rd_chunk;
+  input wire [QUEUE_DEPTH-1:0] rq_rd_hit;
+  input wire [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rq_rd_older;
+  input wire [QUEUE_DEPTH-1:0] rq_rd_urgent;
+  input wire [QUEUE_DEPTH-1:0] rq_rd_rmw;
+  input wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rq_wr_pend;
+  input wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rq_wr_issue;
+  input wire [QUEUE_DEPTH*RSD_BANK_W-1:0] rq_wr_bank;
+  input wire [QUEUE_DEPTH*ROW_W-1:0] rq_wr_row;
+  input wire [QUEUE_DEPTH*RSD_CHUNK_W-1:0] rq_wr_chunk;
+  input wire [QUEUE_DEPTH-1:0] rq_wr_hit;
+  input wire [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rq_wr_older;
+  input wire [QUEUE_DEPTH-1:0] rq_wr_urgent;
+
+  // BANK STATE AND LEGALITY
+  input wire [NUM_BANKS-1:0] bk_open;
+  input wire [NUM_BANKS-1:0] bk_act_ok;
+  input wire [NUM_BANKS-1:0] bk_pre_ok;
+  input wire [RSD_NUM_SLOTS*NUM_BANKS-1:0] bk_rd_ok;
+  input wire [RSD_NUM_SLOTS*NUM_BANKS-1:0] bk_wr_ok;
+
+  // COLUMN COMMANDS ON THE PORT
+  input wire [RSD_NUM_SLOTS-1:0] sc_col_valid;
+  input wire [RSD_NUM_SLOTS*RSD_BANK_W-1:0] sc_col_bank;
+
+  // READ ENTRIES
+  output reg [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rd_issue_s1;
+  output reg [QUEUE_DEPTH*RSD_BANK_W-1:0] rd_bank_s1;
+  output reg [QUEUE_DEPTH*ROW_W-1:0] rd_row_s1;
+  output reg [QUEUE_DEPTH*RSD_CHUNK_W-1:0] rd_chunk_s1;
+  output reg [QUEUE_DEPTH-1:0] rd_hit_s1;
+  output reg [QUEUE_DEPTH-1:0] rd_urgent_s1;
+  output reg [QUEUE_DEPTH-1:0] rd_act_s1;  // needs an ACT that is legal
+  output reg [QUEUE_DEPTH-1:0] rd_pre_s1;  // needs a PRE that is legal
+  output reg [QUEUE_DEPTH-1:0] rd_alive_s1;  // issuable and not held off by a write hit
+  output reg [QUEUE_DEPTH-1:0] rd_keep_s1;  // another entry hits the same row
+  output reg [RSD_NUM_SLOTS*QUEUE_DEPTH-1:0] rd_col_ok_s1;  // [slot*QUEUE_DEPTH+entry]
+  output reg [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rd_ahead_s1;  // [i*QUEUE_DEPTH+j]: j goes first
+
+  // WRITE ENTRIES
+  output reg [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] wr_issue_s1;
+  output reg [QUEUE_DEPTH*RSD_BANK_W-1:0] wr_bank_s1;
+  output reg [QUEUE_DEPTH*ROW_W-1:0] wr_row_s1;
+  output reg [QUEUE_DEPTH*RSD_CHUNK_W-1:0] wr_chunk_s1;
+  output reg [QUEUE_DEPTH-1:0] wr_hit_s1;
+  output reg [QUEUE_DEPTH-1:0] wr_urgent_s1;
+  output reg [QUEUE_DEPTH-1:0] wr_act_s1;
+  output reg [QUEUE_DEPTH-1:0] wr_pre_s1;
+  output reg [QUEUE_DEPTH-1:0] wr_alive_s1;
+  output reg [QUEUE_DEPTH-1:0] wr_keep_s1;
+  output reg [RSD_NUM_SLOTS*QUEUE_DEPTH-1:0] wr_col_ok_s1;
+  output reg [QUEUE_DEPTH*QUEUE_DEPTH-1:0] wr_ahead_s1;
+
+  // IDLE ROW TO CLOSE
+  output reg idle_valid_s1;
+  output reg [RSD_BANK_W-1:0] idle_bank_s1;
+
+  // BANK FLAGS OVER ALL BANK CODES
+  wire [NUM_CODES-1:0] open_pad;
+  wire [NUM_CODES-1:0] act_ok_pad;
+  wire [NUM_CODES-1:0] pre_ok_pad;
+  wire [RSD_NUM_SLOTS*NUM_CODES-1:0] rd_ok_pad;
+  wire [RSD_NUM_SLOTS*NUM_CODES-1:0] wr_ok_pad;
+
+  assign open_pad   = {{(NUM_CODES - NUM_BANKS) {1'b0}}, bk_open};
+  assign act_ok_pad = {{(NUM_CODES - NUM_BANKS) {1'b0}}, bk_act_ok};
+  assign pre_ok_pad = {{(NUM_CODES - NUM_BANKS) {1'b0}}, bk_pre_ok};
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < RSD_NUM_SLOTS; slot = slot + 1) begin : g_slot_pad
+      assign rd_ok_pad[slot*NUM_CODES+:NUM_CODES] = {
+        {(NUM_CODES - NUM_BANKS) {1'b0}}, bk_rd_ok[slot*NUM_BANKS+:NUM_BANKS]
+      };
+      assign wr_ok_pad[slot*NUM_CODES+:NUM_CODES] = {
+        {(NUM_CODES - NUM_BANKS) {1'b0}}, bk_wr_ok[slot*NUM_BANKS+:NUM_BANKS]
+      };
+    end
+  endgenerate
+
+  // Issuable entries
+  wire [QUEUE_DEPTH-1:0] rd_issue_any;
+  wire [QUEUE_DEPTH-1:0] wr_issue_any;
+
+  genvar gentry;
+  generate
+    for (gentry = 0; gentry < QUEUE_DEPTH; gentry = gentry + 1) begin : g_issue_any
+      assign rd_issue_any[gentry] = |rq_rd_issue[gentry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS];
+      assign wr_issue_any[gentry] = |rq_wr_issue[gentry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS];
+    end
+  endgenerate
+
+  // Bank summaries
+  reg [NUM_CODES-1:0] bank_rd_hit;  // an issuable read hits the open row
+  reg [NUM_CODES-1:0] bank_wr_hit;
+  reg [NUM_CODES-1:0] bank_urgent;  // an issuable urgent entry waits
+  reg [NUM_CODES-1:0] bank_urgent_hit;
+  integer entry;
+
+  always @* begin
+    bank_rd_hit = {NUM_CODES{1'b0}};
+    bank_wr_hit = {NUM_CODES{1'b0}};
+    bank_urgent = {NUM_CODES{1'b0}};
+    bank_urgent_hit = {NUM_CODES{1'b0}};
+    for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
+      if (rd_issue_any[entry] && rq_rd_hit[entry]) begin
+        bank_rd_hit[rq_rd_bank[entry*RSD_BANK_W+:RSD_BANK_W]] = 1'b1;
+      end
+      if (wr_issue_any[entry] && rq_wr_hit[entry]) begin
+        bank_wr_hit[rq_wr_bank[entry*RSD_BANK_W+:RSD_BANK_W]] = 1'b1;
+      end
+      if (rd_issue_any[entry] && rq_rd_urgent[entry]) begin
+        bank_urgent[rq_rd_bank[entry*RSD_BANK_W+:RSD_BANK_W]] = 1'b1;
+      end
+      if (wr_issue_any[entry] && rq_wr_urgent[entry]) begin
+        bank_urgent[rq_wr_bank[entry*RSD_BANK_W+:RSD_BANK_W]] = 1'b1;
+      end
+      if (rd_issue_any[entry] && rq_rd_urgent[entry] && rq_rd_hit[entry]) begin
+        bank_urgent_hit[rq_rd_bank[entry*RSD_BANK_W+:RSD_BANK_W]] = 1'b1;
+      end
+      if (wr_issue_any[entry] && rq_wr_urgent[entry] && rq_wr_hit[entry]) begin
+        bank_urgent_hit[rq_wr_bank[entry*RSD_BANK_W+:RSD_BANK_W]] = 1'b1;
+      end
+    end
+  end
+
+  // Banks whose open row one or more queued entries still need
+  wire [NUM_CODES-1:0] bank_hit_pend;
+  wire [NUM_CODES-1:0] bank_keep;  // more than one entry
+  genvar gcode;
+
+  generate
+    for (gcode = 0; gcode < NUM_CODES; gcode = gcode + 1) begin : g_keep
+      wire [2*QUEUE_DEPTH-1:0] hit_pend;
+      for (gentry = 0; gentry < QUEUE_DEPTH; gentry = gentry + 1) begin : g_entry
+        assign hit_pend[gentry] = rq_rd_hit[gentry] &
+            (|rq_rd_pend[gentry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS]) &
+            (rq_rd_bank[gentry*RSD_BANK_W+:RSD_BANK_W] == gcode);
+        assign hit_pend[QUEUE_DEPTH+gentry] = rq_wr_hit[gentry] &
+            (|rq_wr_pend[gentry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS]) &
+            (rq_wr_bank[gentry*RSD_BANK_W+:RSD_BANK_W] == gcode);
+      end
+
+      rsd_sched_many #(
+          .WIDTH(2 * QUEUE_DEPTH)
+      ) u_many (
+          .bits(hit_pend),
+          .any (bank_hit_pend[gcode]),
+          .many(bank_keep[gcode])
+      );
+    end
+  endgenerate
+
+  // Idle timers of open rows
+  reg [NUM_BANKS*RSD_TIMER_W-1:0] idle_q;
+  reg [NUM_BANKS-1:0] idle_expired;
+  reg [NUM_BANKS*RSD_TIMER_W-1:0] idle_next;
+  reg idle_found;
+  reg [RSD_BANK_W-1:0] idle_bank;
+  integer bank;
+
+  always @* begin
+    idle_found = 1'b0;
+    idle_bank  = {RSD_BANK_W{1'b0}};
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      idle_expired[bank] = bk_open[bank] & bk_pre_ok[bank] & (cfg_idle_close != 0) &
+          (idle_q[bank*RSD_TIMER_W+:RSD_TIMER_W] >= cfg_idle_close) &
+          ~bank_hit_pend[bank];
+      if (!bk_open[bank] || (sc_col_valid[0] && (sc_col_bank[RSD_BANK_W-1:0] == bank[RSD_BANK_W-1:0])) ||
+          (sc_col_valid[1] && (sc_col_bank[RSD_BANK_W+:RSD_BANK_W] == bank[RSD_BANK_W-1:0]))) begin
+        idle_next[bank*RSD_TIMER_W+:RSD_TIMER_W] = {RSD_TIMER_W{1'b0}};
+      end else if (&idle_q[bank*RSD_TIMER_W+:RSD_TIMER_W]) begin
+        idle_next[bank*RSD_TIMER_W+:RSD_TIMER_W] = idle_q[bank*RSD_TIMER_W+:RSD_TIMER_W];
+      end else begin
+        idle_next[bank*RSD_TIMER_W+:RSD_TIMER_W] = idle_q[bank*RSD_TIMER_W+:RSD_TIMER_W] + 1'b1;
+      end
+    end
+    for (bank = NUM_BANKS - 1; bank >= 0; bank = bank - 1) begin
+      if (idle_expired[bank]) begin
+        idle_found = 1'b1;
+        idle_bank  = bank[RSD_BANK_W-1:0];
+      end
+    end
+  end
+
+  // Per-entry_index row needs and column readiness
+  // A non-urgent entry_index opens no row in a bank where an urgent entry_index waits. An
+  // urgent entry_index may close a row that still has hits, unless one of them is urgent.
+  reg [QUEUE_DEPTH-1:0] rd_act_d;
+  reg [QUEUE_DEPTH-1:0] rd_pre_d;
+  reg [QUEUE_DEPTH-1:0] rd_alive_d;
+  reg [QUEUE_DEPTH-1:0] rd_keep_d;
+  reg [RSD_NUM_SLOTS*QUEUE_DEPTH-1:0] rd_col_ok_d;
+  reg [QUEUE_DEPTH-1:0] wr_act_d;
+  reg [QUEUE_DEPTH-1:0] wr_pre_d;
+  reg [QUEUE_DEPTH-1:0] wr_alive_d;
+  reg [QUEUE_DEPTH-1:0] wr_keep_d;
+  reg [RSD_NUM_SLOTS*QUEUE_DEPTH-1:0] wr_col_ok_d;
+  reg [RSD_BANK_W-1:0] rd_code;
+  reg [RSD_BANK_W-1:0] wr_code;
+  integer slot_index;
+  integer entry_index;
+
+  always @* begin
+    for (entry_index = 0; entry_index < QUEUE_DEPTH; entry_index = entry_index + 1) begin
+      rd_code = rq_rd_bank[entry_index*RSD_BANK_W+:RSD_BANK_W];
+      wr_code = rq_wr_bank[entry_index*RSD_BANK_W+:RSD_BANK_W];
+
+      rd_act_d[entry_index] = rd_issue_any[entry_index] & ~open_pad[rd_code] & act_ok_pad[rd_code] &
+          (rq_rd_urgent[entry_index] | ~bank_urgent[rd_code]);
+      rd_pre_d[entry_index] = rd_issue_any[entry_index] & open_pad[rd_code] & ~rq_rd_hit[entry_index] &
+          pre_ok_pad[rd_code] & (rq_rd_urgent[entry_index] ? ~bank_urgent_hit[rd_code] :
+          ~(bank_rd_hit[rd_code] | bank_wr_hit[rd_code]));
+      rd_alive_d[entry_index] = rd_issue_any[entry_index] & (rq_rd_hit[entry_index] | ~bank_wr_hit[rd_code]);
+      rd_keep_d[entry_index] = bank_keep[rd_code];
+
+      wr_act_d[entry_index] = wr_issue_any[entry_index] & ~open_pad[wr_code] & act_ok_pad[wr_code] &
+          (rq_wr_urgent[entry_index] | ~bank_urgent[wr_code]);
+      wr_pre_d[entry_index] = wr_issue_any[entry_index] & open_pad[wr_code] & ~rq_wr_hit[entry_index] &
+          pre_ok_pad[wr_code] & (rq_wr_urgent[entry_index] ? ~bank_urgent_hit[wr_code] :
+          ~(bank_rd_hit[wr_code] | bank_wr_hit[wr_code]));
+      wr_alive_d[entry_index] = wr_issue_any[entry_index] & (rq_wr_hit[entry_index] | ~bank_rd_hit[wr_code]);
+      wr_keep_d[entry_index] = bank_keep[wr_code];
+
+      for (slot_index = 0; slot_index < RSD_NUM_SLOTS; slot_index = slot_index + 1) begin
+        rd_col_ok_d[slot_index*QUEUE_DEPTH+entry_index] = rd_ok_pad[{slot_index[0], rd_code}];
+        wr_col_ok_d[slot_index*QUEUE_DEPTH+entry_index] = wr_ok_pad[{slot_index[0], wr_code}];
+      end
+    end
+  end
+
+  // Priority matrices
+  // Urgent entries go first, then RMW reads, then age. Bit [i*QUEUE_DEPTH+j]
+  // set means entry j goes before entry i.
+  reg [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rd_ahead_d;
+  reg [QUEUE_DEPTH*QUEUE_DEPTH-1:0] wr_ahead_d;
+  integer row_entry;
+  integer col_entry;
+
+  always @* begin
+    for (row_entry = 0; row_entry < QUEUE_DEPTH; row_entry = row_entry + 1) begin
+      for (col_entry = 0; col_entry < QUEUE_DEPTH; col_entry = col_entry + 1) begin
+        if (row_entry == col_entry) begin
+          rd_ahead_d[row_entry*QUEUE_DEPTH+col_entry] = 1'b0;
+          wr_ahead_d[row_entry*QUEUE_DEPTH+col_entry] = 1'b0;
+        end else begin
+          rd_ahead_d[row_entry*QUEUE_DEPTH+col_entry] =
+              (rq_rd_urgent[col_entry] & ~rq_rd_urgent[row_entry]) |
+              ((rq_rd_urgent[col_entry] ~^ rq_rd_urgent[row_entry]) &
+               ((rq_rd_rmw[col_entry] & ~rq_rd_rmw[row_entry]) |
+                ((rq_rd_rmw[col_entry] ~^ rq_rd_rmw[row_entry]) &
+                 rq_rd_older[row_entry*QUEUE_DEPTH+col_entry])));
+          wr_ahead_d[row_entry*QUEUE_DEPTH+col_entry] =
+              (rq_wr_urgent[col_entry] & ~rq_wr_urgent[row_entry]) |
+              ((rq_wr_urgent[col_entry] ~^ rq_wr_urgent[row_entry]) &
+               rq_wr_older[row_entry*QUEUE_DEPTH+col_entry]);
+        end
+      end
+    end
+  end
+
+  // STAGE 1 REGISTERS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_issue_s1   <= {(QUEUE_DEPTH * RSD_CHUNK_COLS) {1'b0}};
+      rd_bank_s1    <= {(QUEUE_DEPTH * RSD_BANK_W) {1'b0}};
+      rd_row_s1     <= {(QUEUE_DEPTH * ROW_W) {1'b0}};
+      rd_chunk_s1   <= {(QUEUE_DEPTH * RSD_CHUNK_W) {1'b0}};
+      rd_hit_s1     <= {QUEUE_DEPTH{1'b0}};
+      rd_urgent_s1  <= {QUEUE_DEPTH{1'b0}};
+      rd_act_s1     <= {QUEUE_DEPTH{1'b0}};
+      rd_pre_s1     <= {QUEUE_DEPTH{1'b0}};
+      rd_alive_s1   <= {QUEUE_DEPTH{1'b0}};
+      rd_keep_s1    <= {QUEUE_DEPTH{1'b0}};
+      rd_col_ok_s1  <= {(RSD_NUM_SLOTS * QUEUE_DEPTH) {1'b0}};
+      rd_ahead_s1   <= {(QUEUE_DEPTH * QUEUE_DEPTH) {1'b0}};
+      wr_issue_s1   <= {(QUEUE_DEPTH * RSD_CHUNK_COLS) {1'b0}};
+      wr_bank_s1    <= {(QUEUE_DEPTH * RSD_BANK_W) {1'b0}};
+      wr_row_s1     <= {(QUEUE_DEPTH * ROW_W) {1'b0}};
+      wr_chunk_s1   <= {(QUEUE_DEPTH * RSD_CHUNK_W) {1'b0}};
+      wr_hit_s1     <= {QUEUE_DEPTH{1'b0}};
+      wr_urgent_s1  <= {QUEUE_DEPTH{1'b0}};
+      wr_act_s1     <= {QUEUE_DEPTH{1'b0}};
+      wr_pre_s1     <= {QUEUE_DEPTH{1'b0}};
+      wr_alive_s1   <= {QUEUE_DEPTH{1'b0}};
+      wr_keep_s1    <= {QUEUE_DEPTH{1'b0}};
+      wr_col_ok_s1  <= {(RSD_NUM_SLOTS * QUEUE_DEPTH) {1'b0}};
+      wr_ahead_s1   <= {(QUEUE_DEPTH * QUEUE_DEPTH) {1'b0}};
+      idle_q        <= {(NUM_BANKS * RSD_TIMER_W) {1'b0}};
+      idle_valid_s1 <= 1'b0;
+      idle_bank_s1  <= {RSD_BANK_W{1'b0}};
+    end else begin
+      rd_issue_s1   <= rq_rd_issue;
+      rd_bank_s1    <= rq_rd_bank;
+      rd_row_s1     <= rq_rd_row;
+      rd_chunk_s1   <= rq_rd_chunk;
+      rd_hit_s1     <= rq_rd_hit;
+      rd_urgent_s1  <= rq_rd_urgent;
+      rd_act_s1     <= rd_act_d;
+      rd_pre_s1     <= rd_pre_d;
+      rd_alive_s1   <= rd_alive_d;
+      rd_keep_s1    <= rd_keep_d;
+      rd_col_ok_s1  <= rd_col_ok_d;
+      rd_ahead_s1   <= rd_ahead_d;
+      wr_issue_s1   <= rq_wr_issue;
+      wr_bank_s1    <= rq_wr_bank;
+      wr_row_s1     <= rq_wr_row;
+      wr_chunk_s1   <= rq_wr_chunk;
+      wr_hit_s1     <= rq_wr_hit;
+      wr_urgent_s1  <= rq_wr_urgent;
+      wr_act_s1     <= wr_act_d;
+      wr_pre_s1     <= wr_pre_d;
+      wr_alive_s1   <= wr_alive_d;
+      wr_keep_s1    <= wr_keep_d;
+      wr_col_ok_s1  <= wr_col_ok_d;
+      wr_ahead_s1   <= wr_ahead_d;
+      idle_q        <= idle_next;
+      idle_valid_s1 <= idle_found;
+      idle_bank_s1  <= idle_bank;
+    end
+  end
+
+endmodule
