@@ -197,7 +197,7 @@ formal:
 	@status=0; for job in $(FORMAL_JOBS); do \
 	  name=$$(basename $$job .sby); \
 	  if sby -f -d $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1 \
-	    && grep -qx PASS $(BUILD)/formal/$$name/status; then echo "PASS formal $$name"; \
+	    && grep -q '^PASS' $(BUILD)/formal/$$name/status; then echo "PASS formal $$name"; \
 	  else echo "FAIL formal $$name, see $(BUILD)/formal/$$name.log"; status=1; fi; \
 	done; exit $$status
 

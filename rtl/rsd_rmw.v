@@ -63,7 +63,13 @@ module rsd_rmw #(
   wire [QUEUE_DEPTH-1:0] oldest;
   reg [ENTRY_W-1:0] oldest_index;
 
-  assign rmw_alloc_valid = pick_valid_q & rq_wr_part[pick_wentry_q] & ~write_held_q[pick_wentry_q];
+  // The registered pick is one clock old, so it is dropped when an older write has turned partial
+  // since. Allocating to the younger write would break the oldest-first rule.
+  wire [QUEUE_DEPTH-1:0] eligible = rq_wr_part & ~write_held_q;
+  wire [QUEUE_DEPTH-1:0] older_than_pick = rq_wr_older[pick_wentry_q*QUEUE_DEPTH+:QUEUE_DEPTH];
+  wire older_waiting = |(eligible & older_than_pick);
+
+  assign rmw_alloc_valid = pick_valid_q & eligible[pick_wentry_q] & ~older_waiting;
   assign rmw_alloc_wentry = pick_wentry_q;
   assign alloc_take = rmw_alloc_valid & rq_rmw_ready;
   assign alloc_onehot = {{(QUEUE_DEPTH - 1) {1'b0}}, alloc_take} << pick_wentry_q;

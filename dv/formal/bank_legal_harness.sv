@@ -1,0 +1,289 @@
+// Free command generator around rsd_bank for the legality proofs.
+module bank_legal_harness #(
+    parameter integer NUM_BANKS = 4,
+    parameter integer ROW_W = 15,
+    parameter integer AGE_W = 10,
+    parameter integer SMALL_TIMING = 0  // 1: the small timing set below
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic sc_row_valid,
+    input logic [2:0] sc_row_cmd,
+    input logic [5:0] sc_row_bank,
+    input logic [ROW_W-1:0] sc_row_row,
+    input logic [1:0] sc_col_valid,
+    input logic [1:0] sc_col_write,
+    input logic [1:0] sc_col_ap,
+    input logic [11:0] sc_col_bank
+);
+
+  `include "rsd_defs.vh"
+  `include "rsd_timing.vh"
+
+  localparam integer SLOTS = RSD_NUM_SLOTS;
+  localparam integer LIMITS = 19;
+
+  // TIMING SET
+  // The small set keeps the order of the default limits with odd and even
+  // values, and lets k-induction close within a short depth.
+  logic [8:0] limit[LIMITS];
+
+  localparam logic [LIMITS*9-1:0] DEFAULTS = {
+    9'(RSD_TMRD_SL),
+    9'(RSD_TCKESR_SL),
+    9'(RSD_TXS_SL),
+    9'(RSD_TRREFD_SL),
+    9'(RSD_TRFCAB_SL),
+    9'(RSD_TRFCPB_SL),
+    9'(RSD_TWR2PRE_SL),
+    9'(RSD_TWR2RDL_SL),
+    9'(RSD_TWR2RDS_SL),
+    9'(RSD_TRD2WR_SL),
+    9'(RSD_TRTP_SL),
+    9'(RSD_TCCDL_SL),
+    9'(RSD_TFAW_SL),
+    9'(RSD_TRRDL_SL),
+    9'(RSD_TRRDS_SL),
+    9'(RSD_TRC_SL),
+    9'(RSD_TRAS_SL),
+    9'(RSD_TRP_SL),
+    9'(RSD_TRCD_SL)
+  };
+
+  localparam logic [LIMITS*9-1:0] SMALL = {
+    9'd4,  // tMRD
+    9'd4,  // tCKESR
+    9'd13,  // tXS
+    9'd3,  // tRREFD
+    9'd12,  // tRFCab
+    9'd9,  // tRFCpb
+    9'd6,  // write to PRE
+    9'd5,  // write to read, same group
+    9'd3,  // write to read, other group
+    9'd4,  // read to write
+    9'd2,  // tRTP
+    9'd2,  // tCCDL
+    9'd7,  // tFAW
+    9'd3,  // tRRDL
+    9'd2,  // tRRDS
+    9'd8,  // tRC
+    9'd5,  // tRAS
+    9'd3,  // tRP
+    9'd3  // tRCD
+  };
+
+  genvar i;
+  generate
+    for (i = 0; i < LIMITS; i = i + 1) begin : g_limit
+      assign limit[i] = (SMALL_TIMING != 0) ? SMALL[i*9+:9] : DEFAULTS[i*9+:9];
+    end
+  endgenerate
+
+  // DESIGN
+  logic [NUM_BANKS-1:0] bk_open;
+  logic [NUM_BANKS*ROW_W-1:0] bk_row;
+  logic [NUM_BANKS-1:0] bk_act_ok;
+  logic [NUM_BANKS-1:0] bk_pre_ok;
+  logic [NUM_BANKS-1:0] bk_refpb_ok;
+  logic [SLOTS*NUM_BANKS-1:0] bk_rd_ok;
+  logic [SLOTS*NUM_BANKS-1:0] bk_wr_ok;
+  logic bk_prea_ok;
+  logic bk_refab_ok;
+  logic bk_mrs_ok;
+  logic bk_sre_ok;
+  logic bk_srx_ok;
+  logic bk_in_sr;
+
+  rsd_bank #(
+      .NUM_BANKS(NUM_BANKS),
+      .ROW_W(ROW_W)
+  ) u_bank (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_t_rcd(limit[0]),
+      .cfg_t_rp(limit[1]),
+      .cfg_t_ras(limit[2]),
+      .cfg_t_rc(limit[3]),
+      .cfg_t_rrds(limit[4]),
+      .cfg_t_rrdl(limit[5]),
+      .cfg_t_faw(limit[6]),
+      .cfg_t_ccdl(limit[7]),
+      .cfg_t_rtp(limit[8]),
+      .cfg_t_rd2wr(limit[9]),
+      .cfg_t_wr2rds(limit[10]),
+      .cfg_t_wr2rdl(limit[11]),
+      .cfg_t_wr2pre(limit[12]),
+      .cfg_t_rfcpb(limit[13]),
+      .cfg_t_rfcab(limit[14]),
+      .cfg_t_rrefd(limit[15]),
+      .cfg_t_xs(limit[16]),
+      .cfg_t_ckesr(limit[17]),
+      .cfg_t_mrd(limit[18]),
+      .sc_row_valid(sc_row_valid),
+      .sc_row_cmd(sc_row_cmd),
+      .sc_row_bank(sc_row_bank),
+      .sc_row_row(sc_row_row),
+      .sc_col_valid(sc_col_valid),
+      .sc_col_write(sc_col_write),
+      .sc_col_ap(sc_col_ap),
+      .sc_col_bank(sc_col_bank),
+      .bk_open(bk_open),
+      .bk_row(bk_row),
+      .bk_act_ok(bk_act_ok),
+      .bk_pre_ok(bk_pre_ok),
+      .bk_refpb_ok(bk_refpb_ok),
+      .bk_rd_ok(bk_rd_ok),
+      .bk_wr_ok(bk_wr_ok),
+      .bk_prea_ok(bk_prea_ok),
+      .bk_refab_ok(bk_refab_ok),
+      .bk_mrs_ok(bk_mrs_ok),
+      .bk_sre_ok(bk_sre_ok),
+      .bk_srx_ok(bk_srx_ok),
+      .bk_in_sr(bk_in_sr)
+  );
+
+  // MONITOR
+  rsd_bank_formal_props #(
+      .NUM_BANKS(NUM_BANKS),
+      .ROW_W(ROW_W),
+      .AGE_W(AGE_W)
+  ) u_props (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_t_rcd(limit[0]),
+      .cfg_t_rp(limit[1]),
+      .cfg_t_ras(limit[2]),
+      .cfg_t_rc(limit[3]),
+      .cfg_t_rrds(limit[4]),
+      .cfg_t_rrdl(limit[5]),
+      .cfg_t_faw(limit[6]),
+      .cfg_t_ccdl(limit[7]),
+      .cfg_t_rtp(limit[8]),
+      .cfg_t_rd2wr(limit[9]),
+      .cfg_t_wr2rds(limit[10]),
+      .cfg_t_wr2rdl(limit[11]),
+      .cfg_t_wr2pre(limit[12]),
+      .cfg_t_rfcpb(limit[13]),
+      .cfg_t_rfcab(limit[14]),
+      .cfg_t_rrefd(limit[15]),
+      .cfg_t_xs(limit[16]),
+      .cfg_t_ckesr(limit[17]),
+      .cfg_t_mrd(limit[18]),
+      .sc_row_valid(sc_row_valid),
+      .sc_row_cmd(sc_row_cmd),
+      .sc_row_bank(sc_row_bank),
+      .sc_row_row(sc_row_row),
+      .sc_col_valid(sc_col_valid),
+      .sc_col_write(sc_col_write),
+      .sc_col_ap(sc_col_ap),
+      .sc_col_bank(sc_col_bank),
+      .bk_open(bk_open),
+      .bk_row(bk_row),
+      .bk_in_sr(bk_in_sr)
+  );
+
+  // RESET
+  // Reset is held in the first clock only. The DRAM is not reset, so a reset
+  // in mid-run is the init table's problem and not a rule of this unit.
+  logic first_q = 1'b1;
+
+  always @(posedge clk) begin
+    first_q <= 1'b0;
+  end
+
+  always @(*) begin
+    assume (rst_n == !first_q);
+  end
+
+  // FLAGS OF THE LAST CLOCK
+  logic [NUM_BANKS-1:0] act_ok_q, pre_ok_q, refpb_ok_q;
+  logic [SLOTS*NUM_BANKS-1:0] rd_ok_q, wr_ok_q;
+  logic prea_ok_q, refab_ok_q, mrs_ok_q, sre_ok_q, srx_ok_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_ok_q <= '0;
+      pre_ok_q <= '0;
+      refpb_ok_q <= '0;
+      rd_ok_q <= '0;
+      wr_ok_q <= '0;
+      prea_ok_q <= 1'b0;
+      refab_ok_q <= 1'b0;
+      mrs_ok_q <= 1'b0;
+      sre_ok_q <= 1'b0;
+      srx_ok_q <= 1'b0;
+    end else begin
+      act_ok_q <= bk_act_ok;
+      pre_ok_q <= bk_pre_ok;
+      refpb_ok_q <= bk_refpb_ok;
+      rd_ok_q <= bk_rd_ok;
+      wr_ok_q <= bk_wr_ok;
+      prea_ok_q <= bk_prea_ok;
+      refab_ok_q <= bk_refab_ok;
+      mrs_ok_q <= bk_mrs_ok;
+      sre_ok_q <= bk_sre_ok;
+      srx_ok_q <= bk_srx_ok;
+    end
+  end
+
+  // COMMAND RULES
+  logic row_ok;
+  logic row_to_bank;
+  logic row_all_bank;
+  logic [SLOTS-1:0] col_ok;
+  logic [RSD_BANK_W-1:0] col_bank[SLOTS];
+
+  assign row_to_bank = sc_row_cmd == RSD_CMD_ACT || sc_row_cmd == RSD_CMD_PRE ||
+      sc_row_cmd == RSD_CMD_REFPB;
+  assign row_all_bank = !row_to_bank;
+
+  always @(*) begin
+    case (sc_row_cmd)
+      RSD_CMD_ACT: row_ok = sc_row_bank < NUM_BANKS && act_ok_q[sc_row_bank];
+      RSD_CMD_PRE: row_ok = sc_row_bank < NUM_BANKS && pre_ok_q[sc_row_bank];
+      RSD_CMD_REFPB: row_ok = sc_row_bank < NUM_BANKS && refpb_ok_q[sc_row_bank];
+      RSD_CMD_PREA: row_ok = prea_ok_q;
+      RSD_CMD_REFAB: row_ok = refab_ok_q;
+      RSD_CMD_MRS: row_ok = mrs_ok_q;
+      RSD_CMD_SRE: row_ok = sre_ok_q;
+      default: row_ok = srx_ok_q;
+    endcase
+  end
+
+  generate
+    for (i = 0; i < SLOTS; i = i + 1) begin : g_col
+      assign col_bank[i] = sc_col_bank[i*RSD_BANK_W+:RSD_BANK_W];
+      assign col_ok[i] = col_bank[i] < NUM_BANKS && (sc_col_write[i] ?
+          wr_ok_q[i*NUM_BANKS+col_bank[i]] : rd_ok_q[i*NUM_BANKS+col_bank[i]]);
+    end
+  endgenerate
+
+  always @(*) begin
+    if (!rst_n) begin
+      assume (!sc_row_valid && sc_col_valid == '0);
+    end
+    if (sc_row_valid) begin
+      assume (row_ok);
+    end
+    if (sc_col_valid[0]) begin
+      assume (col_ok[0]);
+    end
+    if (sc_col_valid[1]) begin
+      assume (col_ok[1]);
+    end
+
+    // same-clock rules of the scheduler
+    if (&sc_col_valid) begin
+      assume (sc_col_write[0] == sc_col_write[1]);
+      assume (col_bank[0][RSD_BA_W+:RSD_BG_W] != col_bank[1][RSD_BA_W+:RSD_BG_W]);
+    end
+    if (sc_row_valid && row_all_bank) begin
+      assume (sc_col_valid == '0);
+    end
+    if (sc_row_valid && row_to_bank) begin
+      assume (!sc_col_valid[0] || col_bank[0] != sc_row_bank);
+      assume (!sc_col_valid[1] || col_bank[1] != sc_row_bank);
+    end
+  end
+
+endmodule
