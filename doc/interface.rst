@@ -85,7 +85,7 @@ s_apb_pwdata    in    32
 s_apb_pstrb     in    4
 s_apb_pprot     in    3     Ignored
 s_apb_prdata    out   32
-s_apb_pready    out   1     Every access completes with no wait state
+s_apb_pready    out   1     Low while the block is in reset, then set for every access
 s_apb_pslverr   out   1     Unmapped offset, or a write to a locked register
 =============== ===== ===== ======================================================
 
@@ -170,6 +170,10 @@ Besides the timings:
   from a REFpb to the next ACT or REFpb of any other bank.
 - tCCDS is one slot, so two column commands of one clock in different bank groups never break it.
 - REFpb is not counted in the tFAW window. A PRE to a closed bank is a no-op for the device.
+- The controller requires tRC to be at least tRAS plus tRP. The next ACT of a bank waits tRC after its last
+  ACT, tRTP plus tRP after each later RD, and WR to PRE plus tRP after each later WR. This covers the tRAS side
+  of an auto-precharge only under that rule. Each column sum adds two slot counts and can be one slot longer
+  than the picosecond sum (WR to PRE plus tRP is 30 slots for 36.25 ns in the default set).
 
 Timing set
 ~~~~~~~~~~
@@ -369,8 +373,10 @@ Reset
 
 Reset clears every queue and the reorder state. Requests in flight are lost, including posted writes whose B
 has been sent. The DRAM contents are not reset, and the DRAM may be in the middle of a command, so the default
-initialization sequence begins with a wait that covers tRFCab and write recovery and then a PREA. The APB port
-works from the first clock after reset. The AXI channels stay not ready until READY is set.
+initialization sequence begins with a wait that covers tRFCab and write recovery and then a PREA. The release of rst_n
+reaches the logic through a two-flop synchronizer, so the block stays in reset for two more clocks. The APB
+port holds PREADY low in that time, so an access presented in the first clock after reset completes once the
+registers are out of reset. The AXI channels stay not ready until READY is set.
 
 Initialization
 ~~~~~~~~~~~~~~

@@ -110,23 +110,23 @@ module rsd_bank #(
   // command in the given slot of this clock.
   function [RSD_TIMER_W-1:0] slots_left;
     input [RSD_TIMER_W-1:0] t_slots;
-    input slot;
+    input command_slot;
     reg [RSD_TIMER_W:0] sum;
     begin
-      sum = {1'b0, t_slots} + {{RSD_TIMER_W{1'b0}}, slot};
+      sum = {1'b0, t_slots} + {{RSD_TIMER_W{1'b0}}, command_slot};
       // Modulo arithmetic gives the right count even when the sum carries.
-      slots_left = (sum > {1'b0, SLOTS_PER_CLOCK}) ?
-          t_slots + {{(RSD_TIMER_W - 1) {1'b0}}, slot} - SLOTS_PER_CLOCK : {RSD_TIMER_W{1'b0}};
+      slots_left = (sum > {1'b0, SLOTS_PER_CLOCK}) ? sum[RSD_TIMER_W-1:0] - SLOTS_PER_CLOCK :
+          {RSD_TIMER_W{1'b0}};
     end
   endfunction
 
   // The same command still blocks the given slot of the next clock.
   function blocks;
     input [RSD_TIMER_W-1:0] t_slots;
-    input slot;
+    input command_slot;
     input ready_slot;
     begin
-      blocks = ({1'b0, t_slots} + {{RSD_TIMER_W{1'b0}}, slot}) >
+      blocks = ({1'b0, t_slots} + {{RSD_TIMER_W{1'b0}}, command_slot}) >
           ({1'b0, SLOTS_PER_CLOCK} + {{RSD_TIMER_W{1'b0}}, ready_slot});
     end
   endfunction
@@ -166,6 +166,28 @@ module rsd_bank #(
     end
   endgenerate
 
+  // COLUMN TO NEXT ACT
+  // The sums are registered so that no adder sits in front of the load
+  // values. They reset to the longest count, which is never early, and the
+  // registers are stable long before the first column after reset.
+  reg  [RSD_TIMER_W-1:0] rd_act_q;
+  reg  [RSD_TIMER_W-1:0] wr_act_q;
+  wire [  RSD_TIMER_W:0] rd_act_sum;
+  wire [  RSD_TIMER_W:0] wr_act_sum;
+
+  assign rd_act_sum = {1'b0, cfg_t_rtp} + {1'b0, cfg_t_rp};
+  assign wr_act_sum = {1'b0, cfg_t_wr2pre} + {1'b0, cfg_t_rp};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_act_q <= {RSD_TIMER_W{1'b1}};
+      wr_act_q <= {RSD_TIMER_W{1'b1}};
+    end else begin
+      rd_act_q <= rd_act_sum[RSD_TIMER_W] ? {RSD_TIMER_W{1'b1}} : rd_act_sum[RSD_TIMER_W-1:0];
+      wr_act_q <= wr_act_sum[RSD_TIMER_W] ? {RSD_TIMER_W{1'b1}} : wr_act_sum[RSD_TIMER_W-1:0];
+    end
+  end
+
   // SHARED LOAD VALUES
   wire [RSD_TIMER_W-1:0] rc_slots;
   wire rc_block;
@@ -181,6 +203,10 @@ module rsd_bank #(
   wire [SLOTS-1:0] rtp_block;
   wire [SLOTS*RSD_TIMER_W-1:0] wrpre_slots;
   wire [SLOTS-1:0] wrpre_block;
+  wire [SLOTS*RSD_TIMER_W-1:0] rd_act_slots;
+  wire [SLOTS-1:0] rd_act_block;
+  wire [SLOTS*RSD_TIMER_W-1:0] wr_act_slots;
+  wire [SLOTS-1:0] wr_act_block;
   wire [SLOTS*RSD_TIMER_W-1:0] ccdl_slots;
   wire [SLOTS*SLOTS-1:0] ccdl_block;  // [command slot * SLOTS + ready slot]
   wire [SLOTS*RSD_TIMER_W-1:0] wtrl_slots;
@@ -208,6 +234,10 @@ module rsd_bank #(
       assign rtp_block[s] = blocks(cfg_t_rtp, s[0], 1'b0);
       assign wrpre_slots[s*RSD_TIMER_W+:RSD_TIMER_W] = slots_left(cfg_t_wr2pre, s[0]);
       assign wrpre_block[s] = blocks(cfg_t_wr2pre, s[0], 1'b0);
+      assign rd_act_slots[s*RSD_TIMER_W+:RSD_TIMER_W] = slots_left(rd_act_q, s[0]);
+      assign rd_act_block[s] = blocks(rd_act_q, s[0], 1'b0);
+      assign wr_act_slots[s*RSD_TIMER_W+:RSD_TIMER_W] = slots_left(wr_act_q, s[0]);
+      assign wr_act_block[s] = blocks(wr_act_q, s[0], 1'b0);
       assign ccdl_slots[s*RSD_TIMER_W+:RSD_TIMER_W] = slots_left(cfg_t_ccdl, s[0]);
       assign wtrl_slots[s*RSD_TIMER_W+:RSD_TIMER_W] = slots_left(cfg_t_wr2rdl, s[0]);
       assign wtrs_slots[s*RSD_TIMER_W+:RSD_TIMER_W] = slots_left(cfg_t_wr2rds, s[0]);
@@ -520,7 +550,6 @@ module rsd_bank #(
           .cmd_col_ap(sc_col_ap[col_slot]),
           .cmd_col_slot(col_slot),
           .cmd_row(sc_row_row),
-          .t_rp(cfg_t_rp),
           .rc_slots(rc_slots),
           .rc_block(rc_block),
           .ras_slots(ras_slots),
@@ -535,6 +564,10 @@ module rsd_bank #(
           .rtp_block(rtp_block),
           .wrpre_slots(wrpre_slots),
           .wrpre_block(wrpre_block),
+          .rd_act_slots(rd_act_slots),
+          .rd_act_block(rd_act_block),
+          .wr_act_slots(wr_act_slots),
+          .wr_act_block(wr_act_block),
           .open_next(bk_open[b]),
           .row_next(bk_row[b*ROW_W+:ROW_W]),
           .act_ready(bank_act_ready[b]),

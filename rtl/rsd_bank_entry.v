@@ -14,7 +14,6 @@ module rsd_bank_entry #(
     cmd_col_ap,
     cmd_col_slot,
     cmd_row,
-    t_rp,
     rc_slots,
     rc_block,
     ras_slots,
@@ -29,6 +28,10 @@ module rsd_bank_entry #(
     rtp_block,
     wrpre_slots,
     wrpre_block,
+    rd_act_slots,
+    rd_act_block,
+    wr_act_slots,
+    wr_act_block,
     open_next,
     row_next,
     act_ready,
@@ -54,7 +57,6 @@ module rsd_bank_entry #(
   input wire [ROW_W-1:0] cmd_row;
 
   // LOAD VALUES SHARED BY ALL BANKS
-  input wire [TIMER_W-1:0] t_rp;
   input wire [TIMER_W-1:0] rc_slots;
   input wire rc_block;
   input wire [TIMER_W-1:0] ras_slots;
@@ -69,6 +71,10 @@ module rsd_bank_entry #(
   input wire [SLOTS-1:0] rtp_block;
   input wire [SLOTS*TIMER_W-1:0] wrpre_slots;
   input wire [SLOTS-1:0] wrpre_block;
+  input wire [SLOTS*TIMER_W-1:0] rd_act_slots;  // through tRTP and tRP
+  input wire [SLOTS-1:0] rd_act_block;
+  input wire [SLOTS*TIMER_W-1:0] wr_act_slots;  // through write to precharge and tRP
+  input wire [SLOTS-1:0] wr_act_block;
 
   // STATE AFTER THIS CLOCK
   output wire open_next;
@@ -90,20 +96,18 @@ module rsd_bank_entry #(
   wire pre_load_valid;
   wire [TIMER_W-1:0] pre_load_slots;
   wire pre_load_block;
-  wire [TIMER_W-1:0] pre_count_next;
 
   wire act_load_valid;
   wire [TIMER_W-1:0] act_load_slots;
   wire act_load_block;
-  // Only the precharge timer's next count feeds another timer.
+  wire [TIMER_W-1:0] col_act_slots;
+  wire col_act_block;
+  // No timer count feeds another timer.
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [TIMER_W-1:0] pre_count_next;
   wire [TIMER_W-1:0] act_count_next;
   wire [TIMER_W-1:0] rcd_count_next;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  wire [TIMER_W:0] autopre_sum;
-  wire [TIMER_W-1:0] autopre_slots;
-  wire autopre_block;
 
   // ROW STATE
   assign pre_any = cmd_pre | (cmd_prea & open_q);
@@ -133,17 +137,19 @@ module rsd_bank_entry #(
   );
 
   // ACTIVATE TIMER
-  // Auto-precharge starts inside the device once the precharge timer runs
-  // out, so the next ACT waits that long plus tRP. The sum saturates.
-  assign autopre_sum = {1'b0, pre_count_next} + {1'b0, t_rp};
-  assign autopre_slots = autopre_sum[TIMER_W] ? {TIMER_W{1'b1}} : autopre_sum[TIMER_W-1:0];
-  assign autopre_block = ~pre_ready | (t_rp != {TIMER_W{1'b0}});
+  // Every column loads its limit through the precharge and tRP, so the start
+  // of an auto-precharge is never rounded on its own. Its tRAS side is left
+  // to tRC, which covers tRAS plus tRP. A load while the row stays open is
+  // harmless because a later PRE must wait out the same limit less tRP.
+  assign col_act_slots = cmd_col_write ? wr_act_slots[cmd_col_slot*TIMER_W+:TIMER_W] :
+      rd_act_slots[cmd_col_slot*TIMER_W+:TIMER_W];
+  assign col_act_block = cmd_col_write ? wr_act_block[cmd_col_slot] : rd_act_block[cmd_col_slot];
 
-  assign act_load_valid = cmd_act | pre_any | cmd_refpb | (cmd_col & cmd_col_ap);
+  assign act_load_valid = cmd_act | pre_any | cmd_refpb | cmd_col;
   assign act_load_slots = cmd_act ? rc_slots : pre_any ? rp_slots : cmd_refpb ? rfcpb_slots :
-      autopre_slots;
+      col_act_slots;
   assign act_load_block = cmd_act ? rc_block : pre_any ? rp_block : cmd_refpb ? rfcpb_block :
-      autopre_block;
+      col_act_block;
 
   rsd_bank_timer #(
       .TIMER_W(TIMER_W),

@@ -9,7 +9,9 @@ export DESIGN_NICKNAME = rsd_hbmc
 
 # SOURCES
 # The RAM wrapper maps its arrays onto the fakeregfile macros under RSD_ASAP7_RAM.
-export VERILOG_FILES = $(addprefix $(RSD_ROOT)/,$(shell grep -E '\.v$$' $(RSD_ROOT)/rtl/rsd_hbmc.f))
+# The macro models give slang the macro ports, and the flow blackboxes them in favour of the liberty view.
+export VERILOG_FILES = $(addprefix $(RSD_ROOT)/,$(shell grep -E '\.v$$' $(RSD_ROOT)/rtl/rsd_hbmc.f)) \
+  $(foreach macro,$(RSD_MACROS),$(RSD_ROOT)/dv/models/$(macro).v)
 export VERILOG_INCLUDE_DIRS = $(RSD_ROOT)/rtl/include
 export VERILOG_DEFINES = -D RSD_ASAP7_RAM
 export VERILOG_TOP_PARAMS = NUM_BANKS $(RSD_NUM_BANKS) QUEUE_DEPTH $(RSD_QUEUE_DEPTH)

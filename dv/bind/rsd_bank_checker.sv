@@ -274,13 +274,17 @@ module rsd_bank_checker #(
     for (int s = 0; s < SLOTS; s++) chan_ok[s] = !in_sr && now + s >= chan_free;
     for (int b = 0; b < NUM_BANKS; b++) begin
       stamp_t precharged;
+      stamp_t col_closed;
       stamp_t col_ready;
+      // An auto-precharge reopens the bank tRP after its start. Its ACT side
+      // is left to tRC and its column side adds the two counts.
+      col_closed = later(after(last_rd[b], cfg_t_rtp), after(last_wr[b], cfg_t_wr2pre));
       precharged = later(
         later(
           after(last_act[b], cfg_t_rc), after(last_pre[b], cfg_t_rp)
         ),
         later(
-          after(autopre[b], cfg_t_rp), after(last_refpb[b], cfg_t_rfcpb))
+          after(col_closed, cfg_t_rp), after(last_refpb[b], cfg_t_rfcpb))
       );
       idle[b] = !shadow_open[b] && now >= precharged;
       refpb_apart[b] = int'(last_refpb_bank) == b || now >= after(any_refpb, cfg_t_rrefd);
@@ -307,6 +311,13 @@ module rsd_bank_checker #(
       all_idle   = all_idle && idle[b];
     end
   end
+
+  // TIMING SET
+  // tRC must cover tRAS plus tRP in real time. The counts are rounded up
+  // separately, so their sum may exceed the tRC count by one slot.
+  a_trc_covers_tras_trp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   int'(cfg_t_rc) + 1 >= int'(cfg_t_ras) + int'(cfg_t_rp));
 
   // FLAGS ARE NEVER OPTIMISTIC
   // A flag of the last clock promises legality in this one.

@@ -160,27 +160,35 @@ module rsd_rq_checker #(
   logic [QUEUE_DEPTH*COLS-1:0] rd_issue_q2;
   logic [QUEUE_DEPTH*COLS-1:0] wr_issue_q1;
   logic [QUEUE_DEPTH*COLS-1:0] wr_issue_q2;
+  logic [QUEUE_DEPTH*COLS-1:0] rd_issue_q3;
+  logic [QUEUE_DEPTH*COLS-1:0] wr_issue_q3;
   logic [1:0] grant_stale_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_issue_q1 <= '0;
       rd_issue_q2 <= '0;
+      rd_issue_q3 <= '0;
       wr_issue_q1 <= '0;
       wr_issue_q2 <= '0;
+      wr_issue_q3 <= '0;
     end else begin
       rd_issue_q1 <= rq_rd_issue;
       rd_issue_q2 <= rd_issue_q1;
+      rd_issue_q3 <= rd_issue_q2;
       wr_issue_q1 <= rq_wr_issue;
       wr_issue_q2 <= wr_issue_q1;
+      wr_issue_q3 <= wr_issue_q2;
     end
   end
 
   always_comb begin
     for (int slot = 0; slot < 2; slot++) begin
       automatic int index = sc_col_entry[slot*ENTRY_W+:ENTRY_W] * COLS + sc_col_pos[slot*2+:2];
-      grant_stale_ok[slot] = sc_col_write[slot] ? (wr_issue_q1[index] || wr_issue_q2[index]) :
-          (rd_issue_q1[index] || rd_issue_q2[index]);
+      // The scheduler decides from entry state up to three clocks old.
+      grant_stale_ok[slot] = sc_col_write[slot] ?
+          (wr_issue_q1[index] || wr_issue_q2[index] || wr_issue_q3[index]) :
+          (rd_issue_q1[index] || rd_issue_q2[index] || rd_issue_q3[index]);
     end
   end
 

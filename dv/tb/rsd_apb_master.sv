@@ -51,10 +51,12 @@ module rsd_apb_master #(
     @(posedge clk);
 
     // ACCESS
+    // PREADY, PRDATA and PSLVERR are sampled in the middle of the access clock, so the values are the
+    // ones the slave presents at the completing edge and not the ones it moves to after that edge.
     s_apb_penable <= 1;
-    @(posedge clk);
+    @(negedge clk);
     while (!s_apb_pready && waited < TIMEOUT) begin
-      @(posedge clk);
+      @(negedge clk);
       waited++;
     end
     if (!s_apb_pready)
@@ -63,6 +65,7 @@ module rsd_apb_master #(
     slverr = s_apb_pready && s_apb_pslverr;
     if (!write && $isunknown(rdata) && !slverr)
       rsd_tb_pkg::fail("apb", $sformatf("unknown PRDATA at 0x%0h", addr));
+    @(posedge clk);
 
     s_apb_psel <= 0;
     s_apb_penable <= 0;

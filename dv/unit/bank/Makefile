@@ -12,10 +12,10 @@ VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style 
 	-I$(ROOT)/rtl/include --top-module tb_bank
 
 # Directed tests use the default timing set and need four bank groups
-# except act_to_rd and ccdl_stream. Random runs use both timing sets.
-DIRECTED_48 := act_to_rd ccdl_stream faw turnaround
-DIRECTED_16 := act_to_rd ccdl_stream faw turnaround
-DIRECTED_4 := act_to_rd ccdl_stream
+# except act_to_rd, ccdl_stream and reopen. Random runs use both timing sets.
+DIRECTED_48 := act_to_rd ccdl_stream faw turnaround reopen
+DIRECTED_16 := act_to_rd ccdl_stream faw turnaround reopen
+DIRECTED_4 := act_to_rd ccdl_stream reopen
 RANDOM_48 := random random_few random_reset
 RANDOM_16 := random random_reset
 RANDOM_4 := random random_reset

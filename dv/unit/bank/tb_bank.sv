@@ -233,6 +233,7 @@ module tb_bank;
   longint m_act[NUM_BANKS];
   longint m_pre[NUM_BANKS];  // explicit PRE or PREA
   longint m_autopre[NUM_BANKS];  // start of an auto-precharge inside the device
+  longint m_reopen[NUM_BANKS];  // next ACT after it, from slot-rounded registers
   longint m_rd[NUM_BANKS];
   longint m_wr[NUM_BANKS];
   longint m_refpb[NUM_BANKS];
@@ -251,6 +252,7 @@ module tb_bank;
       m_act[b] = NEVER;
       m_pre[b] = NEVER;
       m_autopre[b] = NEVER;
+      m_reopen[b] = NEVER;
       m_rd[b] = NEVER;
       m_wr[b] = NEVER;
       m_refpb[b] = NEVER;
@@ -282,14 +284,26 @@ module tb_bank;
     return (a > b) ? a : b;
   endfunction
 
-  // Auto-precharge starts at a picosecond time that is no slot boundary in
-  // general. The design holds timers in slots, so the precharge and the tRP
-  // after it each round up once. The relaxed time allows exactly that one
-  // extra slot and nothing else.
-  function automatic longint precharged_at(int b, bit relaxed);
+  function automatic longint slot_time(longint ps);
+    return longint'(to_slots(ps)) * RSD_SLOT_PS;
+  endfunction
+
+  function automatic longint rd_to_act_ps();
+    return slot_time(t_rtp) + slot_time(t_rp);
+  endfunction
+
+  function automatic longint wr_to_act_ps();
+    return slot_time(t_wr2pre) + slot_time(t_rp);
+  endfunction
+
+  // The design gets each limit as a register of whole slots, so a column
+  // to ACT limit through an auto-precharge can only be the sum of two
+  // rounded registers. The rounded time allows exactly that and nothing
+  // else. The ACT to ACT side stays exact because tRC covers tRAS plus tRP.
+  function automatic longint precharged_at(int b, bit rounded);
     longint t = max2(m_pre[b] + t_rp, m_act[b] + t_rc);
-    longint ap = m_autopre[b] + t_rp;
-    if (m_autopre[b] != NEVER) t = max2(t, relaxed ? ap + RSD_SLOT_PS : ap);
+    if (m_autopre[b] != NEVER) t = max2(t, m_autopre[b] + t_rp);
+    if (m_autopre[b] != NEVER && rounded) t = max2(t, m_reopen[b]);
     return max2(t, m_refpb[b] + t_rfcpb);
   endfunction
 
@@ -299,14 +313,14 @@ module tb_bank;
 
   // Whether kind k to bank b at time t breaks no rule. Column kinds use the
   // slot in t. Same-clock rules are the scheduler's and are checked apart.
-  function automatic bit legal(kind_t k, int b, longint t, bit relaxed);
+  function automatic bit legal(kind_t k, int b, longint t, bit rounded);
     longint e;
     if (m_in_sr) return (k == K_SRX) && (t >= m_sre + t_ckesr);
     if (t < channel_free_at()) return 0;
     case (k)
       K_ACT: begin
         if (m_open[b]) return 0;
-        e = precharged_at(b, relaxed);
+        e = precharged_at(b, rounded);
         e = max2(e, m_act_any + t_rrds);
         e = max2(e, m_bg_act[bg_of(b)] + t_rrdl);
         e = max2(e, m_act_hist[3] + t_faw);
@@ -315,7 +329,7 @@ module tb_bank;
       end
       K_REFPB: begin
         if (m_open[b]) return 0;
-        e = precharged_at(b, relaxed);
+        e = precharged_at(b, rounded);
         if (m_refpb_bank != b) e = max2(e, m_refpb_any + t_rrefd);
         return t >= e;
       end
@@ -337,14 +351,14 @@ module tb_bank;
       K_PREA: begin
         // PREA would cut short a pending auto-precharge or a running REFpb.
         for (int i = 0; i < NUM_BANKS; i++) begin
-          if (m_open[i] && !legal(K_PRE, i, t, relaxed)) return 0;
+          if (m_open[i] && !legal(K_PRE, i, t, rounded)) return 0;
           if (!m_open[i] && (t < m_autopre[i] || t < m_refpb[i] + t_rfcpb)) return 0;
         end
         return 1;
       end
       K_REFAB, K_MRS, K_SRE: begin
         for (int i = 0; i < NUM_BANKS; i++) begin
-          if (m_open[i] || t < precharged_at(i, relaxed)) return 0;
+          if (m_open[i] || t < precharged_at(i, rounded)) return 0;
         end
         return 1;
       end
@@ -398,6 +412,7 @@ module tb_bank;
         if (ap) begin
           m_open[b] = 0;
           m_autopre[b] = max2(m_act[b] + t_ras, max2(m_rd[b] + t_rtp, m_wr[b] + t_wr2pre));
+          m_reopen[b] = max2(m_rd[b] + rd_to_act_ps(), m_wr[b] + wr_to_act_ps());
         end
       end
       K_REFAB: m_refab = t;
@@ -437,18 +452,18 @@ module tb_bank;
   // FLAG CHECK
   // Every flag of every bank is held against the model each clock: a flag
   // that is set must be legal, and a command that is legal must have its
-  // flag set, up to the one-slot allowance of precharged_at.
-  longint pessimism_ok = 0;
+  // flag set, up to the register rounding of precharged_at.
+  longint rounding_waits = 0;
 
   function automatic void check_flag(string what, bit flag, kind_t k, int b, longint t);
     bit exact = legal(k, b, t, 0);
-    bit relaxed = legal(k, b, t, 1);
+    bit rounded = legal(k, b, t, 1);
     if (flag && !exact) fail($sformatf("%s set but illegal (optimistic)", what));
-    if (!flag && relaxed) begin
+    if (!flag && rounded) begin
       fail($sformatf("%s clear but legal (pessimistic)", what));
       if (errors <= 3) dump_bank(b, t);
     end
-    if (!flag && exact && !relaxed) pessimism_ok++;
+    if (!flag && exact && !rounded) rounding_waits++;
   endfunction
 
   function automatic void check_flags();
@@ -605,7 +620,8 @@ module tb_bank;
   endfunction
 
   // A quiet phase opens no row and closes every bank, so that REFab, MRS
-  // and self-refresh become legal now and then.
+  // and self-refresh become legal now and then. Single PREs are kept rare
+  // so that rows are still open when the last REFpb ends and PREA is legal.
   function automatic void plan_quiet();
     int b;
     if (bk_srx_ok) begin
@@ -627,7 +643,7 @@ module tb_bank;
       plan_row_cmd   = RSD_CMD_PREA;
     end else begin
       b = pick_bank(bk_pre_ok);
-      if (b >= 0 && chance(50)) begin
+      if (b >= 0 && chance(15)) begin
         plan_row_valid = 1;
         plan_row_cmd   = RSD_CMD_PRE;
         plan_row_bank  = RSD_BANK_W'(b);
@@ -842,12 +858,15 @@ module tb_bank;
     int same_bg = 1;
     int other_bg = 4;
     int wr_clock;
+    int act_clock;
+    longint col_time;
     longint dt;
     if (NUM_BANKS < 16) begin
       fail("turnaround test needs four bank groups");
       return;
     end
     plan_row(RSD_CMD_ACT, wb);
+    act_clock = int'(cycle) + 1;
     next_clock();
     plan_row(RSD_CMD_ACT, other_bg);
     next_clock();
@@ -868,11 +887,56 @@ module tb_bank;
       end
       next_clock();
     end
-    while (!bk_act_ok[wb]) next_clock();
-    dt = (longint'(cycle) + 1 - wr_clock) * RSD_CLOCK_PS - RSD_SLOT_PS;
-    if (dt - t_wr2pre - t_rp >= RSD_CLOCK_PS + RSD_SLOT_PS)
-      fail($sformatf("ACT after a write with auto-precharge came %0d ps late", dt - t_wr2pre - t_rp
-           ));
+    col_time = longint'(wr_clock) * RSD_CLOCK_PS + RSD_SLOT_PS;
+    expect_reopen("write with auto-precharge", wb, act_clock, col_time, wr_to_act_ps());
+  endtask
+
+  // Waits for the ACT flag of bank b after a column with auto-precharge at
+  // col_time and fails unless it rises in the first clock that meets tRC
+  // from the ACT and the column's limit through the precharge and tRP.
+  task automatic expect_reopen(string what, int b, int act_clock, longint col_time,
+                               longint col_to_act);
+    longint due = max2(longint'(act_clock) * RSD_CLOCK_PS + t_rc, col_time + col_to_act);
+    longint due_clock = (due + RSD_CLOCK_PS - 1) / RSD_CLOCK_PS;
+    string msg;
+    int n = 0;
+    while (!bk_act_ok[b] && n < 64) begin
+      next_clock();
+      n++;
+    end
+    msg = $sformatf("ACT after a %s allowed in clock %0d", what, cycle + 1);
+    if (cycle + 1 != due_clock) fail($sformatf("%s, due in clock %0d", msg, due_clock));
+    $display("INFO ACT to ACT through a %s: %0d clocks", what, cycle + 1 - act_clock);
+  endtask
+
+  // DIRECTED: REOPEN AFTER AUTO-PRECHARGE
+  // A read with auto-precharge in slot 0 at tRCD, then a write with
+  // auto-precharge in slot 1 at tRCD, each followed by the next ACT of the
+  // bank at the first clock the flag allows.
+  task automatic test_reopen();
+    int b = (NUM_BANKS > 5) ? 5 : NUM_BANKS - 1;
+    int act_clock;
+    longint col_time;
+    plan_row(RSD_CMD_ACT, b);
+    act_clock = int'(cycle) + 1;
+    next_clock();
+    while (!bk_rd_ok[b]) next_clock();
+    plan_col(0, 0, 1, b);
+    col_time = (longint'(cycle) + 1) * RSD_CLOCK_PS;
+    next_clock();
+    expect_reopen("read with auto-precharge", b, act_clock, col_time, rd_to_act_ps());
+
+    plan_row(RSD_CMD_ACT, b);
+    act_clock = int'(cycle) + 1;
+    next_clock();
+    while (!bk_wr_ok[NUM_BANKS+b]) next_clock();
+    plan_col(1, 1, 1, b);
+    col_time = (longint'(cycle) + 1) * RSD_CLOCK_PS + RSD_SLOT_PS;
+    next_clock();
+    expect_reopen("write with auto-precharge", b, act_clock, col_time, wr_to_act_ps());
+    plan_row(RSD_CMD_ACT, b);
+    next_clock();
+    if (issued[K_ACT] != 3) fail($sformatf("%0d ACTs issued, expected 3", issued[K_ACT]));
   endtask
 
   // RANDOM RUN
@@ -907,6 +971,7 @@ module tb_bank;
     write_mode = 0;
     if (timing_set == "odd") load_odd_timing();
     else load_default_timing();
+    if (t_rc < t_ras + t_rp) fail("the timing set has tRC below tRAS plus tRP");
     clear_plan();
     reset_dut();
     for (int i = 0; i < 10; i++) issued[i] = 0;
@@ -917,6 +982,7 @@ module tb_bank;
       "ccdl_stream": test_ccdl_stream();
       "faw": test_faw();
       "turnaround": test_turnaround();
+      "reopen": test_reopen();
       "random": run_random(60000, NUM_BANKS, 0);
       "random_few": run_random(60000, (NUM_BANKS < 8) ? NUM_BANKS : 8, 0);
       "random_reset": run_random(30000, NUM_BANKS, 2503);
@@ -927,14 +993,16 @@ module tb_bank;
     // A random run that never reached a command kind checks too little.
     if (test_name.substr(0, 5) == "random") begin
       for (int k = 0; k < 10; k++) begin
-        kind_t kk = kind_t'(k);
+        kind_t kk;
+        kk = kind_t'(k);
         if (issued[k] == 0) fail($sformatf("no %s issued", kk.name()));
       end
     end
     $display(
-        "INFO %s: ACT %0d PRE %0d REFpb %0d RD %0d WR %0d PREA %0d REFab %0d MRS %0d SRE %0d SRX %0d, one-slot auto-precharge allowance used %0d times",
+        "INFO %s: ACT %0d PRE %0d REFpb %0d RD %0d WR %0d PREA %0d REFab %0d MRS %0d SRE %0d SRX %0d, flags held by register rounding %0d times",
         label, issued[K_ACT], issued[K_PRE], issued[K_REFPB], issued[K_RD], issued[K_WR],
-        issued[K_PREA], issued[K_REFAB], issued[K_MRS], issued[K_SRE], issued[K_SRX], pessimism_ok);
+        issued[K_PREA], issued[K_REFAB], issued[K_MRS], issued[K_SRE], issued[K_SRX],
+        rounding_waits);
     if (errors == 0) begin
       $display("PASS %s", label);
       $finish;
