@@ -5,13 +5,14 @@ SHELL := /bin/bash
 
 # Jobs run in parallel and their output is kept whole, so CI logs stay readable.
 JOBS ?= $(shell nproc)
-VERILATOR_JOBS ?= 2
+VERILATOR_JOBS ?= 4
 MAKEFLAGS += -j$(JOBS) --output-sync=target --no-print-directory
 
 BUILD := build
 RTL_LIST := rtl/rsd_hbmc.f
 TB_LIST := dv/tb/tb.f
 TESTS_LIST := dv/tests/tests.list
+TEST_LISTS := $(TESTS_LIST) dv/tests/ctrl_tests.list dv/tests/cases/cases.list
 BIND_FILES = $(sort $(wildcard dv/bind/*.sv))
 CMODEL_FILES = $(sort $(wildcard dv/cmodel/*.c))
 MACRO_MODELS := $(sort $(wildcard dv/models/fakeregfile_*.v))
@@ -21,6 +22,9 @@ SOURCES = $(shell find rtl dv/tb dv/bind dv/cmodel dv/models -type f 2>/dev/null
 
 TEST_TIMEOUT ?= 1200
 MUTANT_PARALLEL ?= 1
+MUTANT_CI_PARALLEL ?= 4
+MUTANT_TIMEOUT ?= 900
+MUTANT_SIM_TIMEOUT ?= 120
 ASAP7_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,fakeregfile_32x46.lib fakeregfile_64x64.lib fakeregfile_128x64.lib)
 
 # SHIPPED BUILDS
@@ -41,12 +45,12 @@ depth = $(word 2,$(subst _, ,$(1)))
 VERILATOR_LINT := verilator --lint-only -Wall --language 1364-2005 -Wno-UNUSEDPARAM
 SLANG_LINT := slang --std 1364-2005 -Werror --quiet
 
-.PHONY: all lint elab test coverage formal mutants model synth pnr clean FORCE
+.PHONY: all lint elab test coverage formal mutants mutants-ci model synth pnr clean FORCE
 all: lint elab test
 
 # FILE LISTS
 # These rules run only when a list is missing, so a missing list stops the build.
-$(RTL_LIST) $(TB_LIST) $(TESTS_LIST):
+$(RTL_LIST) $(TB_LIST) $(TEST_LISTS):
 	@echo "ERROR: $@ is missing" >&2; exit 1
 
 # LINT
@@ -96,9 +100,12 @@ lint-format: $(RTL_LIST) FORCE
 	done; [ $$status -eq 0 ] || echo "fix with: verible-verilog-format --inplace FILE"; exit $$status
 
 # ELABORATION
-ELAB_TARGETS := $(foreach b,$(ELAB_BUILDS),elab-$(b)) $(foreach b,$(MACRO_BUILDS),elab-macros-$(b))
+# The full-size design needs several gigabytes in Yosys, so the runs go one at a time, and the macro
+# mapping is elaborated at the small size only (make synth maps the full size).
+ELAB_TARGETS := $(foreach b,$(ELAB_BUILDS),elab-$(b)) elab-macros-16_8
 
-elab: $(ELAB_TARGETS)
+elab: $(RTL_LIST)
+	@$(MAKE) -j1 $(ELAB_TARGETS)
 	@echo "elab passed: $(words $(ELAB_TARGETS)) builds"
 
 elab-%: $(RTL_LIST) FORCE
@@ -119,12 +126,12 @@ elab-macros-%: $(RTL_LIST) FORCE
 # TESTS
 # Each line of the test list is <name> <NUM_BANKS> <QUEUE_DEPTH> <seed> <cycles>
 # [known]. A line that does not parse becomes a failed test.
-TEST_SPECS := $(shell [ -f $(TESTS_LIST) ] && awk '\
+TEST_SPECS := $(shell cat $(TEST_LISTS) 2>/dev/null | awk '\
   { sub(/#.*/, "") } NF == 0 { next } \
   (NF == 5 || (NF == 6 && $$6 == "known")) && $$2 ~ /^[0-9]+$$/ && $$3 ~ /^[0-9]+$$/ && \
   $$4 ~ /^[0-9]+$$/ && $$5 ~ /^[0-9]+$$/ && $$1 ~ /^[A-Za-z0-9_]+$$/ \
   { print NR ":" $$1 ":" $$2 "_" $$3 ":" $$4 ":" $$5 ":" (NF == 6); next } \
-  { print NR ":BAD" }' $(TESTS_LIST))
+  { print NR ":BAD" }')
 spec = $(word $(2),$(subst :, ,$(1)))
 TEST_RESULTS := $(foreach s,$(TEST_SPECS),$(BUILD)/tests/line$(call spec,$(s),1).result)
 UNIT_RESULTS := $(foreach d,$(UNIT_DIRS),$(BUILD)/tests/unit_$(notdir $(d)).result)
@@ -135,7 +142,7 @@ $(BUILD)/tb_%/Vtb_top: $(RTL_LIST) $(TB_LIST) $(SOURCES)
 	@mkdir -p $(@D)
 	@echo "building testbench $*"
 	@verilator --binary --timing --assert -Wno-fatal -j $(VERILATOR_JOBS) --top-module tb_top \
-	  -Irtl/include -f $(RTL_LIST) $(TB_FILES) -CFLAGS -O2 \
+	  -Irtl/include --timescale 1ps/1ps -f $(RTL_LIST) $(TB_FILES) -CFLAGS -O1 \
 	  +define+RSD_NUM_BANKS=$(call banks,$*) +define+RSD_QUEUE_DEPTH=$(call depth,$*) \
 	  --Mdir $(@D) > $(@D)/build.log 2>&1 \
 	  || { tail -60 $(@D)/build.log; echo "ERROR: testbench $* failed to build, see $(@D)/build.log" >&2; exit 1; }
@@ -171,7 +178,7 @@ $(BUILD)/tests/unit_%.result: FORCE
 	@if $(MAKE) -C dv/unit/$* run > $(@:.result=.log) 2>&1; then \
 	  echo "pass unit $*" > $@; else echo "fail unit $*" > $@; fi
 
-test: $(TESTS_LIST) $(UNIT_RESULTS) $(TEST_RESULTS)
+test: $(TEST_LISTS) $(UNIT_RESULTS) $(TEST_RESULTS)
 	@awk '{ print toupper($$1) "  " substr($$0, index($$0, " ") + 1) } \
 	  $$1 == "pass" || $$1 == "pass-known" { passed++ } $$1 == "fail" { failed++ } $$1 == "known" { known++ } \
 	  END { line = sprintf("%d passed, %d failed", passed, failed); \
@@ -179,9 +186,17 @@ test: $(TESTS_LIST) $(UNIT_RESULTS) $(TEST_RESULTS)
 	  $(UNIT_RESULTS) $(TEST_RESULTS) /dev/null
 
 # MUTANTS
+# mutants runs every row of the table and rewrites the results page. mutants-ci runs the rows of the
+# units listed in dv/mutants/ci_units and fails unless each of them is killed or waived.
 mutants:
 	@python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --work $(BUILD)/mutants \
-	  --parallel $(MUTANT_PARALLEL) --jobs $(VERILATOR_JOBS)
+	  --parallel $(MUTANT_PARALLEL) --jobs $(VERILATOR_JOBS) --results dv/mutants/results.rst
+
+mutants-ci:
+	@python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --work $(BUILD)/mutants-ci \
+	  --units-file dv/mutants/ci_units --parallel $(MUTANT_CI_PARALLEL) --jobs $(VERILATOR_JOBS) \
+	  --timeout $(MUTANT_TIMEOUT) --sim-timeout $(MUTANT_SIM_TIMEOUT) \
+	  --results $(BUILD)/mutants-ci/results.rst
 
 # MODEL CHECKING
 # The Murphi models run outside CI, each within five minutes, and every broken copy must fail.

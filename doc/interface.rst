@@ -138,8 +138,9 @@ PHY contract
   an update is acknowledged. Read data arrives only for issued reads, in command order.
 - The ack bound below assumes every bank below the forced refresh level at the request. When a bank is at the
   forced level or above, each REFab that is needed before the ack adds tRFCab (140 clocks), so the bound is
-  96 clocks plus 140 clocks for each REFab beyond the first. Back-to-back updates at the 4x rate need at most
-  two REFabs, so the ack comes within 236 clocks in every case.
+  96 clocks plus 140 clocks for each REFab beyond the first. Back-to-back updates at the 4x rate can leave
+  every bank two ticks above the forced level, which needs three REFabs, so the ack comes within 376 clocks
+  in every case.
 - The PHY raises phy_init_complete once after reset and keeps it set. No command is issued before it is set.
 - PHY-initiated update. The PHY raises phy_update_req and holds it. The controller stops issuing new commands,
   lets every forced refresh go out until no bank is at the forced level, waits until no read data and no
@@ -363,7 +364,9 @@ Refresh
 -------
 
 Each bank has a refresh debt between -8 and +8. A tREFI tick adds one to every bank, and a REFpb lowers its
-bank by one, a REFab every bank by one. The tick rate is 1x below 85 C, 2x from 85 C and 4x from 95 C, with
+bank by one, a REFab every bank by one. Ticks are counted from READY. Each interval runs from the previous
+tick, and a rate change gives the interval under way its new length, so an interval that is already longer
+than the new length ends at once (and the ticks it owes follow one per clock). The tick rate is 1x below 85 C, 2x from 85 C and 4x from 95 C, with
 2 C of hysteresis on the way down. A bank is refreshed early when idle down to -7, and it is forced at debt 6
 (a PRE goes first even over pending row hits). No bank's debt ever leaves -8 to +8. After reset every bank
 starts at the forced level.

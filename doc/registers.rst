@@ -2,8 +2,9 @@ Registers
 =========
 
 The register block sits on the APB4 port. Every register is 32 bits wide at a word-aligned offset, and every
-access completes without wait states. Byte strobes apply to every writable register. Reserved bits read as
-zero. An access to an unmapped offset, a write to a read-only register, a write to a locked register, and a
+access completes without wait states once the block is out of reset. Byte strobes apply to every writable register. Reserved bits read as
+zero. PREADY is low while the block is held in reset, which lasts two clocks after rst_n is released
+because the release passes a synchronizer, so an access in the first clock after reset waits for it. An access to an unmapped offset, a write to a read-only register, a write to a locked register, and a
 write of zero to RMW_RESERVE end with PSLVERR and change nothing.
 
 Timing, map and table registers are locked from the write that sets INIT_START. The C header

@@ -108,7 +108,7 @@ module rsd_bank #(
 
   // Slots still to wait, counted from slot 0 of the next clock, after a
   // command in the given slot of this clock.
-  function [RSD_TIMER_W-1:0] slots_left;
+  function automatic [RSD_TIMER_W-1:0] slots_left;
     input [RSD_TIMER_W-1:0] t_slots;
     input command_slot;
     reg [RSD_TIMER_W:0] sum;
@@ -121,7 +121,7 @@ module rsd_bank #(
   endfunction
 
   // The same command still blocks the given slot of the next clock.
-  function blocks;
+  function automatic blocks;
     input [RSD_TIMER_W-1:0] t_slots;
     input command_slot;
     input ready_slot;

@@ -126,10 +126,12 @@ module rsd_rmw #(
   assign copy_choice = (|copy_upper) ? copy_upper : copy_ready;
   assign copy_first = copy_choice & ~(copy_choice -{{(QUEUE_DEPTH - 1) {1'b0}}, 1'b1});
 
+  integer copy_entry;
+
   always @(*) begin
     copy_index = {ENTRY_W{1'b0}};
-    for (e = 0; e < QUEUE_DEPTH; e = e + 1) begin
-      copy_index = copy_index | ({ENTRY_W{copy_first[e]}} & e[ENTRY_W-1:0]);
+    for (copy_entry = 0; copy_entry < QUEUE_DEPTH; copy_entry = copy_entry + 1) begin
+      copy_index = copy_index | ({ENTRY_W{copy_first[copy_entry]}} & copy_entry[ENTRY_W-1:0]);
     end
   end
 

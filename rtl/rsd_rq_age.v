@@ -64,17 +64,23 @@ module rsd_rq_age #(
   reg [QUEUE_DEPTH*QUEUE_DEPTH-1:0] older_d;
   integer row;
   integer column;
+  integer older_lane;
   integer other;
 
+  // The lane loops run under a condition, so their variables are set first to keep them out of
+  // latch inference.
   always @(*) begin
+    older_lane = 0;
+    other = 0;
     for (row = 0; row < QUEUE_DEPTH; row = row + 1) begin
       for (column = 0; column < QUEUE_DEPTH; column = column + 1) begin
         older_d[row*QUEUE_DEPTH+column] = older_q[row*QUEUE_DEPTH+column] && !free[column] && !free[row];
         if (alloc_onehot[row]) begin
           older_d[row*QUEUE_DEPTH+column] = valid[column] && !free[column] && (row != column);
-          for (lane = 0; lane < LANES; lane = lane + 1) begin
+          for (older_lane = 0; older_lane < LANES; older_lane = older_lane + 1) begin
             for (other = 0; other < LANES; other = other + 1) begin
-              if ((other < lane) && alloc_lane[row*LANES+lane] && alloc_lane[column*LANES+other]) begin
+              if ((other < older_lane) && alloc_lane[row*LANES+older_lane] &&
+                  alloc_lane[column*LANES+other]) begin
                 older_d[row*QUEUE_DEPTH+column] = 1'b1;
               end
             end

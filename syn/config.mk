@@ -21,6 +21,8 @@ export SDC_FILE = $(RSD_ROOT)/syn/rsd_hbmc.sdc
 # Without -noabc the adders become slow ripple chains. The adder map is left
 # empty for the same reason.
 export SYNTH_HDL_FRONTEND = slang
+# The hazard and age matrices of the queues unroll past slang's default limit of 4,000 at depth 32.
+export SYNTH_SLANG_ARGS = --unroll-limit=100000
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 

@@ -1,4 +1,5 @@
-set read_args [list -f $::env(RTL_LIST) --top rsd_hbmc \
+# The hazard and age matrices of the queues unroll past slang's default limit of 4,000 at depth 32.
+set read_args [list -f $::env(RTL_LIST) --top rsd_hbmc --unroll-limit=100000 \
   -G NUM_BANKS=$::env(NUM_BANKS) -G QUEUE_DEPTH=$::env(QUEUE_DEPTH)]
 
 # Macro libraries are read as black boxes for the ASAP7 RAM mapping.

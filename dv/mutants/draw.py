@@ -42,6 +42,13 @@ DECLARATION = re.compile(
 )
 NONBLOCKING = re.compile(r"^(\s*[\w\[\]:+*\-. ]+?\s)<=(?=\s)")
 CONTROL = re.compile(r"\bif\b|\bcase\b|\?|==|!=|&&|\|\||!|(?<=\s)[<>]=?(?=\s)")
+CONTROL_NAME = re.compile(
+    r"valid|ready|take|busy|held|pend|hit|grant|full|empty|stall|state|done|enable|_en(_|$)")
+TARGET = re.compile(r"^\s*(?:assign\s+)?([\w.]+)(?:\[[^\]]*\])*\s*(?:=|##)")
+REPLICATION = re.compile(r"\{\s*(\([^{}()]*\)|\w+)\s*\{")
+RESET_BRANCH = re.compile(r"\bif\s*\(\s*!\s*rst_n\s*\)\s*begin\b")
+BEGIN = re.compile(r"\bbegin\b")
+END = re.compile(r"\bend\b")
 
 
 def code_part(text):
@@ -58,9 +65,14 @@ def masked(text):
 
 def faults(text):
     code = masked(code_part(text))
+    # Replication counts are constant widths, and a fault there mostly changes
+    # only the zero extension, which leaves the value alone.
+    counts = [match.span(1) for match in REPLICATION.finditer(code)]
     found = []
     for name, pattern, replacement in OPERATORS:
         for match in re.finditer(pattern, code):
+            if any(start <= match.start() < end for start, end in counts):
+                continue
             if replacement is None:
                 close = matching_paren(code, match.end() - 1)
                 if close is None:
@@ -87,6 +99,7 @@ def matching_paren(code, start):
 def logic_lines(path):
     lines = []
     in_block_comment = False
+    reset_depth = 0
     for number, text in enumerate(path.read_text().splitlines(), start=1):
         if "/*" in text:
             in_block_comment = "*/" not in text
@@ -95,12 +108,34 @@ def logic_lines(path):
             in_block_comment = "*/" not in text
             continue
         code = code_part(text)
-        # Reset branches are left out, because every test kills a fault there.
-        if not code.strip() or DECLARATION.match(code) or '"' in code or "rst_n" in code:
+
+        # Reset branches are left out. Most reset values guard nothing while the
+        # matching valid bit is clear, so faults there are mostly equivalent.
+        if reset_depth:
+            ends = len(END.findall(code))
+            if reset_depth > ends:
+                reset_depth += len(BEGIN.findall(code)) - ends
+                continue
+            reset_depth = 0
+        if "rst_n" in code:
+            if RESET_BRANCH.search(code):
+                reset_depth = 1
+            continue
+
+        if not code.strip() or DECLARATION.match(code) or '"' in code:
             continue
         if faults(text):
             lines.append((number, text))
     return lines
+
+
+def kind_of(text):
+    """A control line makes a decision or drives a handshake or state signal."""
+    code = masked(code_part(text))
+    target = TARGET.match(code)
+    if CONTROL.search(code) or (target and CONTROL_NAME.search(target.group(1))):
+        return "control"
+    return "data"
 
 
 def random_source(seed, path):
@@ -126,16 +161,27 @@ def read_table(path):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--unit", required=True, help="unit name, e.g. rq")
     parser.add_argument("--files", nargs="+", required=True, help="RTL files of the unit")
-    parser.add_argument("--control", type=int, required=True, help="faults in control lines")
-    parser.add_argument("--data", type=int, required=True, help="faults in other logic lines")
-    parser.add_argument("--test", required=True,
-                        help="'unit <dir>' or 'top <name> <banks> <depth> <seed> <cycles>'")
+    parser.add_argument("--count", action="store_true",
+                        help="print the logic lines of the files and draw nothing")
+    parser.add_argument("--unit", help="unit name, e.g. rq")
+    parser.add_argument("--control", type=int, help="faults in control lines")
+    parser.add_argument("--data", type=int, help="faults in other logic lines")
+    parser.add_argument("--test",
+                        help="'unit <bench> [VAR=value ...]', 'sim <bench> <binary> [+arg ...]' or "
+                             "'top <name> <banks> <depth> <seed> <cycles>'")
     parser.add_argument("--seed", default="rsd-hbmc")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--work", default="build/mutants")
     args = parser.parse_args()
+
+    if args.count:
+        kinds = [kind_of(text) for name in args.files for _, text in logic_lines(pathlib.Path(name))]
+        print(f"{len(kinds)} logic lines, {kinds.count('control')} control, "
+              f"{kinds.count('data')} data")
+        return
+    if None in (args.unit, args.control, args.data, args.test):
+        parser.error("--unit, --control, --data and --test are needed to draw")
 
     table = pathlib.Path(args.table)
     rows = read_table(table)
@@ -146,7 +192,7 @@ def main():
     for name in args.files:
         for number, text in logic_lines(pathlib.Path(name)):
             if (name, str(number)) not in taken:
-                kind = "control" if CONTROL.search(masked(code_part(text))) else "data"
+                kind = kind_of(text)
                 candidates.append(f"{name}\t{number}\t{kind}")
     if not candidates:
         sys.exit("error: no logic lines to draw from")

@@ -7,9 +7,12 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 
+sys.dont_write_bytecode = True
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 from draw import read_table  # noqa: E402
 
@@ -18,16 +21,24 @@ COPIED = ["Makefile", "rtl", "dv"]
 MAX_WAIVED = 2
 
 
-def copy_repository(target):
+def copy_repository(source, target):
     if target.exists():
         shutil.rmtree(target)
     target.mkdir(parents=True)
     for name in COPIED:
-        source = ROOT / name
-        if source.is_dir():
-            shutil.copytree(source, target / name)
-        elif source.exists():
-            shutil.copy2(source, target / name)
+        if (source / name).is_dir():
+            shutil.copytree(source / name, target / name)
+        elif (source / name).exists():
+            shutil.copy2(source / name, target / name)
+
+
+def find_line(lines, row):
+    """Return the index of the row's line, which may have moved, or None when it is gone."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    return min(matches, key=lambda number: abs(number - index)) if matches else None
 
 
 def apply(copy, row):
@@ -35,12 +46,14 @@ def apply(copy, row):
     if not path.exists():
         return False
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    index = find_line(lines, row)
+    if index is None:
         return False
     indent = re.match(r"\s*", lines[index]).group(0)
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
+    with open(copy / "mutant.log", "a") as stream:
+        stream.write(f"{row['id']} applied at {row['file']}:{index + 1}\n")
     return True
 
 
@@ -49,34 +62,58 @@ def run(command, cwd, log, timeout):
     with open(log, "a") as stream:
         stream.write("$ " + " ".join(command) + "\n")
         stream.flush()
+        # The step runs in its own process group, so a time-out also stops the
+        # simulator that make started.
+        process = subprocess.Popen(command, cwd=cwd, stdout=stream, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
         try:
-            return subprocess.run(command, cwd=cwd, stdout=stream, stderr=subprocess.STDOUT,
-                                  stdin=subprocess.DEVNULL, timeout=timeout).returncode
+            return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            stream.write(f"wall-clock time-out after {timeout} s\n")
             return None
 
 
 def run_test(copy, test, log, timeout, jobs):
-    """Return 'pass', 'fail', 'build error' or 'time-out' for the test on a copy."""
+    """Return 'pass', 'fail', 'build error' or 'time-out' for the test on a copy.
+
+    The timeout is a pair of wall-clock limits, one for the build and one for the test.
+    """
     words = test.split()
     make = ["make", f"JOBS={jobs}"]
-    if words[0] == "unit" and len(words) == 2:
-        bench = f"dv/unit/{words[1]}"
-        if run(make + ["-C", bench, "build"], copy, log, timeout) != 0:
+    if words[0] == "unit" and len(words) >= 2 and all("=" in word for word in words[2:]):
+        # Make variables after the bench name pick one test or a small group.
+        bench = ["-C", f"dv/unit/{words[1]}"] + words[2:]
+        if run(make + bench + ["build"], copy, log, timeout[0]) != 0:
             return "build error"
-        code = run(make + ["-C", bench, "run"], copy, log, timeout)
+        code = run(make + bench + ["run"], copy, log, timeout[1])
         return "time-out" if code is None else ("pass" if code == 0 else "fail")
+    if words[0] == "sim" and len(words) >= 3 and all(word.startswith("+") for word in words[3:]):
+        # One binary of a unit bench, run with the plusargs that pick one test.
+        binary = copy / "build" / f"unit_{words[1]}" / words[2]
+        if run(make + ["-C", f"dv/unit/{words[1]}", str(binary)], copy, log, timeout[0]) != 0:
+            return "build error"
+        sim_log = copy / "build" / (re.sub(r"\W+", "_", test) + ".log")
+        code = run([str(binary)] + words[3:], copy, sim_log, timeout[1])
+        text = sim_log.read_text()
+        with open(log, "a") as stream:
+            stream.write(text)
+        if code is None:
+            return "time-out"
+        passed = re.search(r"^(ALL )?PASS\b", text, re.M) and not re.search(r"^FAIL", text, re.M)
+        return "pass" if code == 0 and passed else "fail"
     if words[0] == "top" and len(words) == 6:
         name, banks, depth, seed, cycles = words[1:]
         binary = f"build/tb_{banks}_{depth}/Vtb_top"
-        if run(make + [binary], copy, log, timeout) != 0:
+        if run(make + [binary], copy, log, timeout[0]) != 0:
             return "build error"
         test_log = copy / f"build/{name}.log"
         command = [binary, f"+TEST={name}", f"+SEED={seed}", f"+WATCHDOG={cycles}"]
         with open(test_log, "w") as stream:
             try:
                 code = subprocess.run(command, cwd=copy, stdout=stream, stderr=subprocess.STDOUT,
-                                      stdin=subprocess.DEVNULL, timeout=timeout).returncode
+                                      stdin=subprocess.DEVNULL, timeout=timeout[1]).returncode
             except subprocess.TimeoutExpired:
                 return "time-out"
         passed = re.search(rf"TEST PASSED {re.escape(name)}(\s|$)", test_log.read_text(), re.M)
@@ -84,16 +121,21 @@ def run_test(copy, test, log, timeout, jobs):
     return "bad test field"
 
 
-def baseline(test, work, timeout, jobs):
-    slug = re.sub(r"\W+", "_", test)
-    copy = work / f"baseline_{slug}"
-    copy_repository(copy)
-    return run_test(copy, test, copy / "mutant.log", timeout, jobs)
+def baseline(bench, tests, work, timeout, jobs):
+    """Run every test of one bench on an unchanged copy, which is built once."""
+    copy = work / f"baseline_{bench}"
+    copy_repository(work / "source", copy)
+    return {test: run_test(copy, test, copy / "mutant.log", timeout, jobs) for test in tests}
+
+
+def bench_of(test):
+    words = test.split()
+    return words[1] if words[0] in ("unit", "sim") and len(words) >= 2 else "top"
 
 
 def mutant(row, work, timeout, jobs):
     copy = work / row["id"]
-    copy_repository(copy)
+    copy_repository(work / "source", copy)
     if not apply(copy, row):
         return "line gone"
     outcome = run_test(copy, row["test"], copy / "mutant.log", timeout, jobs)
@@ -104,44 +146,115 @@ def mutant(row, work, timeout, jobs):
     return outcome
 
 
+def read_units(path):
+    if not path.exists():
+        sys.exit(f"error: {path} is missing")
+    return {line.split("#", 1)[0].strip() for line in path.read_text().splitlines()} - {""}
+
+
+def write_results(path, rows, outcomes, seconds):
+    counts = {}
+    for row in rows:
+        counts[outcomes[row["id"]]] = counts.get(outcomes[row["id"]], 0) + 1
+    width = {
+        "id": max(len("Mutant"), max(len(row["id"]) for row in rows)),
+        "unit": max(len("Unit"), max(len(row["unit"]) for row in rows)),
+        "where": max(len("Line"), max(len(f"{row['file']}:{row['line']}") for row in rows)),
+        "kind": len("control"),
+        "outcome": max(len("Outcome"), max(len(outcome) for outcome in outcomes.values())),
+    }
+    rule = " ".join("=" * value for value in width.values())
+    lines = [
+        "Mutation results",
+        "================",
+        "",
+        "This file is written by dv/mutants/run.py from dv/mutants/mutants.tsv and is",
+        "not edited by hand. A mutant is killed when its test fails, which includes the",
+        "testbench watchdog. A build error or a wall-clock time-out is no kill.",
+        "",
+        f"Mutants run: {len(rows)}. Outcome: "
+        + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
+        + f". Wall time: {seconds / 60:.1f} minutes.",
+        "",
+        rule,
+        " ".join(title.ljust(width[key]) for key, title in
+                 zip(width, ["Mutant", "Unit", "Line", "Kind", "Outcome"])).rstrip(),
+        rule,
+    ]
+    for row in rows:
+        values = [row["id"], row["unit"], f"{row['file']}:{row['line']}", row["kind"],
+                  outcomes[row["id"]]]
+        lines.append(" ".join(value.ljust(width[key]) for key, value in zip(width, values)).rstrip())
+    lines += [rule, ""]
+    path.write_text("\n".join(lines))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--ids", nargs="*", help="run only these mutants")
-    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per step")
+    parser.add_argument("--units-file", help="run only the rows of the units listed in this file")
+    parser.add_argument("--results", help="write an rst table of the outcomes here")
+    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per build")
+    parser.add_argument("--sim-timeout", type=int, default=600,
+                        help="wall-clock seconds per test run")
     parser.add_argument("--parallel", type=int, default=1, help="mutants run at once")
     parser.add_argument("--jobs", type=int, default=2, help="build jobs per mutant")
     args = parser.parse_args()
+    start = time.monotonic()
 
     table = pathlib.Path(args.table)
     if not table.exists():
         sys.exit(f"error: {table} is missing")
-    rows = [row for row in read_table(table) if not args.ids or row["id"] in args.ids]
-    if not rows:
-        sys.exit(f"error: no mutant to run in {table}")
-    waived = [row["id"] for row in rows if row["waiver"]]
+    every_row = read_table(table)
+    waived = [row["id"] for row in every_row if row["waiver"]]
     if len(waived) > MAX_WAIVED:
         sys.exit(f"error: {len(waived)} waivers, at most {MAX_WAIVED} allowed")
+    rows = [row for row in every_row if not args.ids or row["id"] in args.ids]
+    if args.units_file:
+        units = read_units(pathlib.Path(args.units_file))
+        rows = [row for row in rows if row["unit"] in units]
+    if not rows:
+        sys.exit(f"error: no mutant to run in {table}")
     work = pathlib.Path(args.work).resolve()
     work.mkdir(parents=True, exist_ok=True)
 
-    # A test that fails without a fault cannot kill one.
+    # Every copy is made from one snapshot, so edits made in the tree during a
+    # run cannot mix two versions of the design.
+    copy_repository(ROOT, work / "source")
+
+    # A test that fails without a fault cannot kill one. The unchanged copies
+    # run in the same pool as the mutants, so no worker waits for the slowest
+    # of them, and a mutant whose test fails unchanged is reported as such.
+    limits = (args.timeout, args.sim_timeout)
+    benches = {}
+    for row in rows:
+        benches.setdefault(bench_of(row["test"]), set()).add(row["test"])
     with concurrent.futures.ThreadPoolExecutor(args.parallel) as pool:
-        tests = sorted({row["test"] for row in rows})
-        clean = dict(zip(tests, pool.map(lambda t: baseline(t, work, args.timeout, args.jobs), tests)))
-        for test, outcome in clean.items():
-            print(f"baseline {test}: {outcome}")
-        good = [row for row in rows if clean[row["test"]] == "pass"]
-        outcomes = dict(zip([row["id"] for row in good],
-                            pool.map(lambda r: mutant(r, work, args.timeout, args.jobs), good)))
+        clean_jobs = [pool.submit(baseline, bench, sorted(tests), work, limits, args.jobs)
+                      for bench, tests in sorted(benches.items())]
+        mutant_jobs = {row["id"]: pool.submit(mutant, row, work, limits, args.jobs)
+                       for row in rows}
+        clean = {}
+        for job in clean_jobs:
+            clean.update(job.result())
+        for test, outcome in sorted(clean.items()):
+            print(f"baseline {test}: {outcome}", flush=True)
+        outcomes = {}
+        for row in rows:
+            outcome = mutant_jobs[row["id"]].result()
+            outcomes[row["id"]] = outcome if clean[row["test"]] == "pass" else "baseline fails"
 
     counts = {}
     for row in rows:
-        outcome = outcomes.get(row["id"], "baseline fails")
-        counts[outcome] = counts.get(outcome, 0) + 1
-        print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{outcome}")
-    print(", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
+        counts[outcomes[row["id"]]] = counts.get(outcomes[row["id"]], 0) + 1
+        print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{outcomes[row['id']]}")
+    seconds = time.monotonic() - start
+    print(", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
+          + f" in {seconds:.0f} s")
+    if args.results:
+        write_results(pathlib.Path(args.results), rows, outcomes, seconds)
     sys.exit(0 if set(counts) <= {"killed", "waived"} else 1)
 
 

@@ -109,6 +109,7 @@ module tb_rq;
   int unsigned seed;
   int errors = 0;
   longint cyc = 0;
+  longint max_cycles = 400000;
   longint last_progress = 0;
   bit sched_rd_en = 1'b1;
   bit sched_wr_en = 1'b1;
@@ -687,6 +688,13 @@ module tb_rq;
         fail("no progress, test hung");
         finish_test();
       end
+
+      // A grant counts as progress, so a column granted again and again would never trip the
+      // watchdog above. The hard limit ends such a run as a failure.
+      if (cyc > max_cycles) begin
+        fail($sformatf("cycle limit of %0d reached, test hung", max_cycles));
+        finish_test();
+      end
     end
   end
 
@@ -863,6 +871,7 @@ module tb_rq;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
+    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
     case (test_name)
       "random": test_random(3000);
       "random_partial": begin

@@ -1,0 +1,957 @@
+`timescale 1ps / 1ps
+
+module rsd_case_runner #(
+    parameter int NUM_BANKS = 48,
+    parameter int QUEUE_DEPTH = 32
+) ();
+
+  import rsd_tb_pkg::*;
+  import rsd_model_pkg::*;
+
+  localparam int NUM_PC = 2;
+  localparam int NUM_IDS = 256;
+  localparam int CLOCK_PS = 2500;
+  localparam int ROW_BITS = 15;
+  localparam int DEFAULT_TIMEOUT = 200000;
+  localparam int READY_TIMEOUT = 20000;
+  localparam int UPDATE_ACK_LIMIT = 236;  // clocks, the specification's bound with two REFab first
+
+  // REGISTERS
+  localparam logic [11:0] REG_CTRL = 12'h000;
+  localparam logic [11:0] REG_STATUS = 12'h004;
+  localparam logic [11:0] REG_ERROR = 12'h008;
+  localparam int CTRL_INIT_START = 0;
+  localparam int STATUS_READY = 0;
+  localparam logic [31:0] ERRORS_NEVER = 32'he;  // debt limit, age cap, update too long
+
+  // ROW COMMANDS ON THE PORT
+  localparam int CMD_ACT = 0;
+  localparam int CMD_REFPB = 3;
+  localparam int CMD_REFAB = 4;
+
+  // Reset hash masks of PC, BG0, BG1, BA0 and BA1.
+  localparam logic [14:0] MASK_RESET[5] = '{15'h0421, 15'h0842, 15'h1084, 15'h2108, 15'h4210};
+
+  // CASE TEXT
+  string case_name = "";
+  string case_path = "";
+  string lines[$];  // operations without comments
+  int line_number[$];  // source line of each operation
+  int block_end[$];  // for an opening line its end, for an end its opening line
+  longint symbols[string];
+
+  // RUN STATE
+  int current_line = 0;
+  int background_active = 0;
+  int read_limit = 0;  // clocks from AR handshake to RLAST, 0 for none
+  bit aborted = 1'b0;
+  bit group_busy = 1'b0;  // a same_clock group owns the request channels
+
+  typedef struct {
+    int first;
+    int last;
+    longint index;
+  } block_t;
+
+  block_t background_requests[$];
+
+  typedef struct {
+    int start;
+    int stop;
+    longint count;
+    longint index;
+  } frame_t;
+
+  // STRING HELPERS
+  function automatic bit is_space(byte c);
+    return c == " " || c == "\t" || c == "\r" || c == "\n";
+  endfunction
+
+  function automatic void split(input string text, output string words[$]);
+    int start;
+    words.delete();
+    start = -1;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || is_space(text.getc(i))) begin
+        if (start >= 0) words.push_back(text.substr(start, i - 1));
+        start = -1;
+      end else if (start < 0) begin
+        start = i;
+      end
+    end
+  endfunction
+
+  function automatic bit is_name_char(byte c);
+    return (c >= "a" && c <= "z") || (c >= "A" && c <= "Z") || (c >= "0" && c <= "9") || c == "_" || c == "$";
+  endfunction
+
+  function automatic bit parse_number(input string text, output longint value);
+    longint v = 0;
+    int digit;
+    byte c;
+    value = 0;
+    if (text.len() == 0) return 0;
+    if (text.len() > 2 && text.getc(0) == "0" && (text.getc(1) == "x" || text.getc(1) == "X")) begin
+      for (int i = 2; i < text.len(); i++) begin
+        c = text.getc(i);
+        if (c >= "0" && c <= "9") digit = c - "0";
+        else if (c >= "a" && c <= "f") digit = c - "a" + 10;
+        else if (c >= "A" && c <= "F") digit = c - "A" + 10;
+        else if (c == "_") continue;
+        else return 0;
+        v = v * 16 + digit;
+      end
+    end else begin
+      for (int i = 0; i < text.len(); i++) begin
+        c = text.getc(i);
+        if (c == "_") continue;
+        if (c < "0" || c > "9") return 0;
+        v = v * 10 + (c - "0");
+      end
+    end
+    value = v;
+    return 1;
+  endfunction
+
+  // EXPRESSIONS
+  // Sums and products of numbers, symbols and the loop index $i, with no
+  // parentheses and no spaces.
+  function automatic bit operand(input string text, input longint index, output longint value);
+    value = 0;
+    if (text == "$i") begin
+      value = index;
+      return 1;
+    end
+    if (text.len() > 0 && text.getc(0) >= "0" && text.getc(0) <= "9") return parse_number(text, value);
+    if (!symbols.exists(text)) return 0;
+    value = symbols[text];
+    return 1;
+  endfunction
+
+  function automatic bit evaluate(input string text, input longint index, output longint value);
+    longint total = 0, term = 1, v;
+    int sign = 1;
+    int i = 0, start;
+    bit need_operand = 1;
+    value = 0;
+    if (text.len() == 0) return 0;
+    if (text.getc(0) == "-") begin
+      sign = -1;
+      i = 1;
+    end
+    while (i < text.len()) begin
+      byte c = text.getc(i);
+      if (need_operand) begin
+        start = i;
+        while (i < text.len() && is_name_char(text.getc(i))) i++;
+        if (i == start) return 0;
+        if (!operand(text.substr(start, i - 1), index, v)) return 0;
+        term = term * v;
+        need_operand = 0;
+      end else if (c == "*") begin
+        need_operand = 1;
+        i++;
+      end else if (c == "+" || c == "-") begin
+        total = total + sign * term;
+        sign = (c == "-") ? -1 : 1;
+        term = 1;
+        need_operand = 1;
+        i++;
+      end else begin
+        return 0;
+      end
+    end
+    if (need_operand) return 0;
+    value = total + sign * term;
+    return 1;
+  endfunction
+
+  // Syntax alone, for the check before the run: symbols may be defined later.
+  function automatic bit expression_syntax(input string text);
+    bit need_operand = 1;
+    int i = 0, start;
+    if (text.len() == 0) return 0;
+    if (text.getc(0) == "-") i = 1;
+    while (i < text.len()) begin
+      byte c = text.getc(i);
+      if (need_operand) begin
+        start = i;
+        while (i < text.len() && is_name_char(text.getc(i))) i++;
+        if (i == start) return 0;
+        need_operand = 0;
+      end else if (c == "*" || c == "+" || c == "-") begin
+        need_operand = 1;
+        i++;
+      end else begin
+        return 0;
+      end
+    end
+    return !need_operand;
+  endfunction
+
+  // STROBE PATTERNS
+  // all, none, lo and hi (bytes 0-15 or 16-31 of every column), cols:<hex>
+  // (whole columns of the 128-byte block), bytes:<first>-<last> (lanes of the
+  // block) and mask:<hex> (128 lanes).
+  function automatic bit strobe_pattern(input string pattern, output logic [127:0] lanes);
+    longint first, last, value;
+    int dash;
+    lanes = '0;
+    if (pattern == "all") begin
+      lanes = '1;
+      return 1;
+    end
+    if (pattern == "none") return 1;
+    if (pattern == "lo" || pattern == "hi") begin
+      for (int lane = 0; lane < 128; lane++) lanes[lane] = ((lane % 32) < 16) == (pattern == "lo");
+      return 1;
+    end
+    if (pattern.len() > 5 && pattern.substr(0, 4) == "cols:") begin
+      if (!parse_number({"0x", pattern.substr(5, pattern.len() - 1)}, value) || value > 15) return 0;
+      for (int lane = 0; lane < 128; lane++) lanes[lane] = value[lane/32];
+      return 1;
+    end
+    if (pattern.len() > 6 && pattern.substr(0, 5) == "bytes:") begin
+      dash = -1;
+      for (int i = 6; i < pattern.len(); i++) if (pattern.getc(i) == "-") dash = i;
+      if (dash < 7 || dash == pattern.len() - 1) return 0;
+      if (!parse_number(pattern.substr(6, dash - 1), first)) return 0;
+      if (!parse_number(pattern.substr(dash + 1, pattern.len() - 1), last)) return 0;
+      if (first > last || last > 127) return 0;
+      for (longint lane = first; lane <= last; lane++) lanes[lane] = 1'b1;
+      return 1;
+    end
+    if (pattern.len() > 5 && pattern.substr(0, 4) == "mask:") begin
+      if (pattern.len() - 5 > 32) return 0;
+      for (int i = 5; i < pattern.len(); i++) begin
+        byte c = pattern.getc(i);
+        int digit;
+        if (c >= "0" && c <= "9") digit = c - "0";
+        else if (c >= "a" && c <= "f") digit = c - "a" + 10;
+        else if (c >= "A" && c <= "F") digit = c - "A" + 10;
+        else return 0;
+        lanes = (lanes << 4) | 128'(digit);
+      end
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // Payload words come from the seed, the beat and the word index.
+  function automatic logic [31:0] payload_word(input longint seed, input int beat, input int word);
+    logic [31:0] x;
+    x = 32'(seed) * 32'h9e37_79b1;
+    x ^= 32'(seed >> 32) * 32'h7feb_352d;
+    x ^= 32'(beat) * 32'h85eb_ca77;
+    x ^= 32'(word) * 32'hc2b2_ae3d;
+    x ^= x >> 15;
+    x *= 32'h2c1b_3c6d;
+    x ^= x >> 12;
+    x *= 32'h297a_2d39;
+    x ^= x >> 15;
+    return x;
+  endfunction
+
+  // ADDRESS MAP
+  function automatic void decode(input logic [31:0] address, output int pc, output int bank, output int row,
+                                 output int col);
+    logic [14:0] r;
+    logic [1:0] bg, ba;
+    r = address[29:15];
+    pc = int'(address[7] ^ (^(r & MASK_RESET[0])));
+    bg = address[9:8] ^ {^(r & MASK_RESET[2]), ^(r & MASK_RESET[1])};
+    ba = address[14:13] ^ {^(r & MASK_RESET[4]), ^(r & MASK_RESET[3])};
+    bank = int'(address[31:30]) * 16 + int'(bg) * 4 + int'(ba);
+    row = int'(r);
+    col = int'({address[12:10], address[6:5]});
+  endfunction
+
+  function automatic logic [31:0] chunk_address(input int sid, input int pc, input int bg, input int ba, input int row,
+                                                input int chunk);
+    logic [14:0] r;
+    logic [31:0] a;
+    r = 15'(row);
+    a = '0;
+    a[31:30] = 2'(sid);
+    a[29:15] = r;
+    a[12:10] = 3'(chunk);
+    a[7] = pc[0] ^ (^(r & MASK_RESET[0]));
+    a[8] = bg[0] ^ (^(r & MASK_RESET[1]));
+    a[9] = bg[1] ^ (^(r & MASK_RESET[2]));
+    a[13] = ba[0] ^ (^(r & MASK_RESET[3]));
+    a[14] = ba[1] ^ (^(r & MASK_RESET[4]));
+    return a;
+  endfunction
+
+  function automatic longint column_key(input int pc, input int bank, input int row, input int col);
+    return (longint'(pc) << 40) | (longint'(bank) << 32) | (longint'(row) << 8) | longint'(col);
+  endfunction
+
+  // PORT MONITOR
+  // Column commands per (PC, bank, row, column), refreshes per bank, and the
+  // wait of every read from AR handshake to RLAST.
+  int open_row[NUM_PC][64];
+  longint unsigned rd_count[longint];
+  longint unsigned wr_count[longint];
+  longint unsigned refpb_count[NUM_PC][64];
+  longint unsigned refab_count[NUM_PC];
+  int limits_pushed[$];  // read limit of each queued AR, in push order
+  longint read_start[NUM_IDS][$];
+  int read_limit_of[NUM_IDS][$];
+  int worst_read_wait = 0;
+
+  always @(posedge tb_top.clk) begin
+    if (tb_top.rst_n) begin
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        if (tb_top.phy_row_valid[pc]) begin
+          automatic int bank = int'({tb_top.phy_row_sid[pc*2+:2], tb_top.phy_row_bg[pc*2+:2], tb_top.phy_row_ba[pc*2+:2]});
+          case (int'(tb_top.phy_row_cmd[pc*3+:3]))
+            CMD_ACT: open_row[pc][bank] = int'(tb_top.phy_row_row[pc*ROW_BITS+:ROW_BITS]);
+            CMD_REFPB: refpb_count[pc][bank]++;
+            CMD_REFAB: refab_count[pc]++;
+            default: ;
+          endcase
+        end
+        for (int slot = 0; slot < 2; slot++) begin
+          automatic int port = pc * 2 + slot;
+          if (tb_top.phy_col_valid[port]) begin
+            automatic int bank = int'({tb_top.phy_col_sid[port*2+:2], tb_top.phy_col_bg[port*2+:2], tb_top.phy_col_ba[port*2+:2]});
+            automatic longint key = column_key(pc, bank, open_row[pc][bank], int'(tb_top.phy_col_col[port*5+:5]));
+            if (tb_top.phy_col_write[port]) wr_count[key] = wr_count.exists(key) ? wr_count[key] + 1 : 1;
+            else rd_count[key] = rd_count.exists(key) ? rd_count[key] + 1 : 1;
+          end
+        end
+      end
+
+      if (tb_top.s_axi_arvalid && tb_top.s_axi_arready) begin
+        automatic int id = int'(tb_top.s_axi_arid);
+        read_start[id].push_back(longint'(cycle));
+        read_limit_of[id].push_back(limits_pushed.size() > 0 ? limits_pushed.pop_front() : 0);
+      end
+      if (tb_top.s_axi_rvalid && tb_top.s_axi_rready && tb_top.s_axi_rlast) begin
+        automatic int id = int'(tb_top.s_axi_rid);
+        if (read_start[id].size() > 0) begin
+          automatic int waited = int'(longint'(cycle) - read_start[id].pop_front());
+          automatic int limit = read_limit_of[id].pop_front();
+          if (limit > 0 && waited > worst_read_wait) worst_read_wait = waited;
+          if (limit > 0 && waited > limit)
+            fail("case", $sformatf("read of ID %0d took %0d clocks from AR to RLAST, limit %0d", id, waited, limit));
+        end
+      end
+    end
+  end
+
+  function automatic void forget_reads();
+    limits_pushed.delete();
+    for (int id = 0; id < NUM_IDS; id++) begin
+      read_start[id].delete();
+      read_limit_of[id].delete();
+    end
+  endfunction
+
+  function automatic void clear_counts();
+    rd_count.delete();
+    wr_count.delete();
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      refab_count[pc] = 0;
+      for (int bank = 0; bank < 64; bank++) refpb_count[pc][bank] = 0;
+    end
+  endfunction
+
+  function automatic longint unsigned count_of(input bit write, input logic [31:0] address);
+    int pc, bank, row, col;
+    longint key;
+    decode(address, pc, bank, row, col);
+    key = column_key(pc, bank, row, col);
+    if (write) return wr_count.exists(key) ? wr_count[key] : 0;
+    return rd_count.exists(key) ? rd_count[key] : 0;
+  endfunction
+
+  // ERRORS
+  function automatic string where();
+    return $sformatf("%s.case line %0d", case_name, current_line);
+  endfunction
+
+  function automatic void case_error(input string message);
+    fail("case", {where(), ": ", message});
+  endfunction
+
+  // READING THE FILE
+  function automatic int arity_ok(input string op, input int args);
+    case (op)
+      "init", "count_reset", "same_clock", "background", "end": return args == 0;
+      "reset", "wait", "rready", "bready", "temperature", "repeat", "throttle_reads", "read_limit", "no_accept",
+      "expect_no_hang", "expect_checked":
+      return args == 1;
+      "barrier", "join", "check_errors": return args <= 1;
+      "apb_write", "apb_write_error", "let", "phy_update": return args == 2;
+      "apb_expect": return args == 2 || args == 3;
+      "apb_at_least": return args == 2;
+      "expect_refreshes": return args == 2;
+      "expect_debt": return args == 3;
+      "within", "phy_update_train": return args == 3;
+      "wait_columns": return args == 4;
+      "ar", "expect_columns": return args == 5;
+      "addr", "aw": return args == 7;
+      default: return -1;
+    endcase
+  endfunction
+
+  // Everything that can be checked before the run: operations, argument
+  // counts, expression and pattern syntax, and block nesting.
+  function automatic bit check_line(input int n, input string words[$], inout int stack[$]);
+    string op = words[0];
+    int ok = arity_ok(op, words.size() - 1);
+    logic [127:0] lanes;
+    if (ok < 0) begin
+      fail("case", $sformatf("%s.case line %0d: unknown operation '%s'", case_name, line_number[n], op));
+      return 0;
+    end
+    if (ok == 0) begin
+      fail("case", $sformatf("%s.case line %0d: wrong number of arguments for '%s'", case_name, line_number[n], op));
+      return 0;
+    end
+    for (int i = 1; i < words.size(); i++) begin
+      bit plain = 0;
+      if ((op == "let" || op == "addr") && i == 1) plain = 1;
+      if (op == "aw" && i == 6) plain = 1;
+      if ((op == "within" && i == 2) || (op == "wait_columns" && i == 2)) plain = 1;
+      if (plain) continue;
+      if (!expression_syntax(words[i])) begin
+        fail("case", $sformatf("%s.case line %0d: bad expression '%s'", case_name, line_number[n], words[i]));
+        return 0;
+      end
+    end
+    if (op == "aw" && !strobe_pattern(words[6], lanes)) begin
+      fail("case", $sformatf("%s.case line %0d: bad strobe pattern '%s'", case_name, line_number[n], words[6]));
+      return 0;
+    end
+    if ((op == "within" || op == "wait_columns") && words[2] != "rd" && words[2] != "wr") begin
+      fail("case", $sformatf("%s.case line %0d: expected rd or wr, found '%s'", case_name, line_number[n], words[2]));
+      return 0;
+    end
+    if ((op == "let" || op == "addr") && (words[1].getc(0) >= "0" && words[1].getc(0) <= "9")) begin
+      fail("case", $sformatf("%s.case line %0d: bad symbol name '%s'", case_name, line_number[n], words[1]));
+      return 0;
+    end
+    if (stack.size() > 0 && op != "end") begin
+      string outer[$];
+      split(lines[stack[$]], outer);
+      if (outer[0] == "same_clock" && op != "aw" && op != "ar") begin
+        fail("case", $sformatf("%s.case line %0d: only aw and ar may sit in a same_clock group", case_name,
+                               line_number[n]));
+        return 0;
+      end
+    end
+    if (op == "repeat" || op == "same_clock" || op == "background") begin
+      stack.push_back(n);
+    end else if (op == "end") begin
+      if (stack.size() == 0) begin
+        fail("case", $sformatf("%s.case line %0d: end without a block", case_name, line_number[n]));
+        return 0;
+      end
+      block_end[n] = stack[$];
+      block_end[stack[$]] = n;
+      void'(stack.pop_back());
+    end
+    return 1;
+  endfunction
+
+  function automatic bit load_case();
+    int fd, n;
+    string text, words[$];
+    int stack[$];
+    bit good = 1;
+    fd = $fopen(case_path, "r");
+    if (fd == 0) begin
+      fail("case", {"cannot open case file ", case_path});
+      return 0;
+    end
+    n = 0;
+    while (!$feof(fd)) begin
+      int hash;
+      text = "";
+      if ($fgets(text, fd) == 0) break;
+      n++;
+      hash = -1;
+      for (int i = 0; i < text.len(); i++)
+        if (text.getc(i) == "#") begin
+          hash = i;
+          break;
+        end
+      if (hash == 0) text = "";
+      else if (hash > 0) text = text.substr(0, hash - 1);
+      split(text, words);
+      if (words.size() == 0) continue;
+      text = words[0];
+      for (int i = 1; i < words.size(); i++) text = {text, " ", words[i]};
+      lines.push_back(text);
+      line_number.push_back(n);
+      block_end.push_back(-1);
+    end
+    $fclose(fd);
+    if (lines.size() == 0) begin
+      fail("case", {"case file ", case_path, " holds no operation"});
+      return 0;
+    end
+    for (int i = 0; i < lines.size() && good; i++) begin
+      split(lines[i], words);
+      good = check_line(i, words, stack);
+    end
+    if (good && stack.size() > 0) begin
+      fail("case", $sformatf("%s.case line %0d: block not closed by end", case_name, line_number[stack[$]]));
+      good = 0;
+    end
+    return good;
+  endfunction
+
+  // OPERATIONS
+  task automatic clocks(input longint n);
+    repeat (n) @(posedge tb_top.clk);
+  endtask
+
+  function automatic longint value_of(input string text, input longint index);
+    longint v;
+    if (!evaluate(text, index, v)) begin
+      case_error($sformatf("cannot evaluate '%s'", text));
+      aborted = 1;
+      return 0;
+    end
+    return v;
+  endfunction
+
+  function automatic bit idle();
+    return tb_top.u_axi.pending() == 0 && rsd_model_reads_outstanding() == 0 && rsd_model_writes_outstanding() == 0;
+  endfunction
+
+  task automatic wait_idle(input longint timeout, input string what);
+    longint waited = 0;
+    while (!idle() && waited < timeout) begin
+      @(posedge tb_top.clk);
+      waited++;
+    end
+    if (!idle()) begin
+      case_error($sformatf("%s: not done after %0d clocks, %0d queued, %0d reads and %0d writes outstanding", what,
+                           timeout, tb_top.u_axi.pending(), rsd_model_reads_outstanding(),
+                           rsd_model_writes_outstanding()));
+      aborted = 1;
+    end
+  endtask
+
+  task automatic apb_write(input logic [31:0] offset, input logic [31:0] value, input bit expect_error);
+    bit slverr;
+    tb_top.u_apb.apb_write(12'(offset), value, 4'hf, slverr);
+    if (slverr != expect_error)
+      case_error($sformatf("APB write 0x%03x = %08x: PSLVERR %0d, expected %0d", offset, value, slverr, expect_error));
+  endtask
+
+  task automatic apb_read(input logic [31:0] offset, output logic [31:0] value);
+    bit slverr;
+    tb_top.u_apb.apb_read(12'(offset), value, slverr);
+    if (slverr) case_error($sformatf("APB read 0x%03x: PSLVERR", offset));
+  endtask
+
+  // The sensor rate follows the specification's thresholds with 2 C of
+  // hysteresis on the way down, and the device model ticks at that rate.
+  int rate = 1;
+
+  task automatic set_temperature(input int celsius);
+    int next = rate;
+    if (celsius >= 95) next = 4;
+    else if (celsius >= 85 && rate < 2) next = 2;
+    else if (rate == 4 && celsius < 93) next = (celsius >= 83) ? 2 : 1;
+    else if (rate == 2 && celsius < 83) next = 1;
+    tb_top.temperature = 8'(celsius);
+    if (next != rate) tb_top.u_phy.set_refresh_rate(next);
+    rate = next;
+  endtask
+
+  task automatic init_controller();
+    logic [31:0] data;
+    int waited = 0;
+    apb_read(REG_CTRL, data);
+    apb_write(REG_CTRL, data | (32'd1 << CTRL_INIT_START), 0);
+    do begin
+      apb_read(REG_STATUS, data);
+      waited += 2;
+    end while (!data[STATUS_READY] && waited < READY_TIMEOUT);
+    if (!data[STATUS_READY]) begin
+      case_error($sformatf("READY not set %0d clocks after INIT_START", READY_TIMEOUT));
+      aborted = 1;
+    end
+  endtask
+
+  // Asynchronous reset between clock edges. What was in flight is forgotten.
+  task automatic reset_controller(input int held);
+    #(CLOCK_PS / 4);
+    tb_top.rst_n = 1'b0;
+    tb_top.u_axi.flush();
+    forget_reads();
+    rsd_model_reset(longint'(tb_top.u_scoreboard.clock_count));
+    repeat (held) @(posedge tb_top.clk);
+    @(negedge tb_top.clk);
+    tb_top.rst_n = 1'b1;
+  endtask
+
+  task automatic push_write(input string words[$], input longint index);
+    logic [1023:0] data[$];
+    logic [127:0] strb[$];
+    logic [127:0] pattern, lanes;
+    logic [1023:0] beat;
+    longint id, address, len, size, burst, seed;
+    id = value_of(words[1], index);
+    address = value_of(words[2], index);
+    len = value_of(words[3], index);
+    size = value_of(words[4], index);
+    burst = value_of(words[5], index);
+    seed = value_of(words[7], index);
+    void'(strobe_pattern(words[6], pattern));
+    for (int k = 0; k <= int'(len); k++) begin
+      for (int word = 0; word < 32; word++) beat[word*32+:32] = payload_word(seed, k, word);
+      lanes = tb_top.u_axi.lane_mask(32'(address), int'(len), int'(size), int'(burst), k);
+      data.push_back(beat);
+      strb.push_back(lanes & pattern);
+    end
+    tb_top.u_axi.write(8'(id), 32'(address), int'(len), int'(size), int'(burst), data, strb);
+  endtask
+
+  task automatic push_read(input string words[$], input longint index);
+    longint id, address, len, size, burst;
+    id = value_of(words[1], index);
+    address = value_of(words[2], index);
+    len = value_of(words[3], index);
+    size = value_of(words[4], index);
+    burst = value_of(words[5], index);
+    limits_pushed.push_back(read_limit);
+    tb_top.u_axi.read(8'(id), 32'(address), int'(len), int'(size), int'(burst));
+  endtask
+
+  // The group waits for idle request channels and enters its requests
+  // between clock edges, so every channel presents its first request at the
+  // same edge.
+  task automatic same_clock(input int first, input int last, input longint index);
+    string words[$];
+    bit has_aw = 0, has_ar = 0;
+    int waited = 0;
+    while (group_busy) @(posedge tb_top.clk);
+    group_busy = 1;
+    while ((tb_top.u_axi.aw_queue.size() > 0 || tb_top.u_axi.w_queue.size() > 0 || tb_top.u_axi.ar_queue.size() > 0)
+           && waited < DEFAULT_TIMEOUT) begin
+      @(posedge tb_top.clk);
+      waited++;
+    end
+    @(negedge tb_top.clk);
+    for (int n = first; n <= last; n++) begin
+      split(lines[n], words);
+      if (words[0] == "aw") begin
+        push_write(words, index);
+        has_aw = 1;
+      end else if (words[0] == "ar") begin
+        push_read(words, index);
+        has_ar = 1;
+      end
+    end
+    @(negedge tb_top.clk);
+    if ((has_aw && !(tb_top.s_axi_awvalid && tb_top.s_axi_wvalid)) || (has_ar && !tb_top.s_axi_arvalid))
+      case_error("same_clock group not presented in one clock");
+    group_busy = 0;
+  endtask
+
+  task automatic update_train(input int count, input int total, input int gap);
+    int held;
+    @(posedge tb_top.clk);
+    for (int k = 0; k < count; k++) begin
+      tb_top.u_phy.phy_update_req <= 1'b1;
+      held = 0;
+      do begin
+        @(posedge tb_top.clk);
+        held++;
+      end while (!tb_top.phy_update_ack && held <= UPDATE_ACK_LIMIT + 4);
+      if (!tb_top.phy_update_ack) case_error($sformatf("update %0d of the train never acknowledged", k));
+      while (held < total) begin
+        @(posedge tb_top.clk);
+        held++;
+      end
+      tb_top.u_phy.phy_update_req <= 1'b0;
+      repeat (gap) @(posedge tb_top.clk);
+    end
+  endtask
+
+  task automatic check_errors(input logic [31:0] allowed);
+    logic [31:0] data;
+    apb_read(REG_ERROR, data);
+    if ((data & ~allowed) != 0) case_error($sformatf("ERROR register %08x, allowed bits %08x", data, allowed));
+  endtask
+
+  task automatic exec_op(input string words[$], input longint index);
+    string op = words[0];
+    longint a, b, c, d, e;
+    logic [31:0] data;
+    case (op)
+      "init": init_controller();
+      "reset": reset_controller(int'(value_of(words[1], index)));
+      "temperature": set_temperature(int'(value_of(words[1], index)));
+      "apb_write": apb_write(32'(value_of(words[1], index)), 32'(value_of(words[2], index)), 0);
+      "apb_write_error": apb_write(32'(value_of(words[1], index)), 32'(value_of(words[2], index)), 1);
+      "apb_expect": begin
+        a = value_of(words[1], index);
+        b = value_of(words[2], index);
+        c = (words.size() > 3) ? value_of(words[3], index) : 32'hffff_ffff;
+        apb_read(32'(a), data);
+        if ((data & 32'(c)) != (32'(b) & 32'(c)))
+          case_error($sformatf("register 0x%03x reads %08x, expected %08x under mask %08x", a, data, b, c));
+      end
+      "apb_at_least": begin
+        a = value_of(words[1], index);
+        b = value_of(words[2], index);
+        apb_read(32'(a), data);
+        if (longint'(data) < b) case_error($sformatf("register 0x%03x reads %0d, expected at least %0d", a, data, b));
+        else note("case", $sformatf("%s register 0x%03x reads %0d", where(), a, data));
+      end
+      "aw": begin
+        while (group_busy) @(posedge tb_top.clk);
+        push_write(words, index);
+      end
+      "ar": begin
+        while (group_busy) @(posedge tb_top.clk);
+        push_read(words, index);
+      end
+      "wait": clocks(value_of(words[1], index));
+      "rready": tb_top.u_axi.hold_r = (value_of(words[1], index) == 0);
+      "bready": tb_top.u_axi.hold_b = (value_of(words[1], index) == 0);
+      "barrier": wait_idle((words.size() > 1) ? value_of(words[1], index) : DEFAULT_TIMEOUT, "barrier");
+      "expect_no_hang": wait_idle(value_of(words[1], index), "hang");
+      "let": symbols[words[1]] = value_of(words[2], index);
+      "addr": begin
+        symbols[words[1]] = longint'(chunk_address(
+            int'(value_of(words[2], index)),
+            int'(value_of(words[3], index)),
+            int'(value_of(words[4], index)),
+            int'(value_of(words[5], index)),
+            int'(value_of(words[6], index)),
+            int'(value_of(words[7], index))
+        ));
+      end
+      "throttle_reads": begin
+        a = value_of(words[1], index);
+        while (tb_top.u_axi.ar_queue.size() + rsd_model_reads_outstanding() >= a) @(posedge tb_top.clk);
+      end
+      "read_limit": read_limit = int'(value_of(words[1], index));
+      "no_accept": begin
+        longint unsigned ar = tb_top.u_axi.ar_count, aw = tb_top.u_axi.aw_count, w = tb_top.u_axi.w_count;
+        clocks(value_of(words[1], index));
+        if (tb_top.u_axi.ar_count != ar || tb_top.u_axi.aw_count != aw || tb_top.u_axi.w_count != w)
+          case_error($sformatf("AXI accepted %0d AR, %0d AW and %0d W while it must not", tb_top.u_axi.ar_count - ar,
+                               tb_top.u_axi.aw_count - aw, tb_top.u_axi.w_count - w));
+      end
+      "count_reset": clear_counts();
+      "expect_columns": begin
+        a = value_of(words[1], index);
+        b = longint'(count_of(0, 32'(a)));
+        c = longint'(count_of(1, 32'(a)));
+        if (b < value_of(words[2], index) || b > value_of(words[3], index) || c < value_of(words[4], index)
+            || c > value_of(words[5], index))
+          case_error($sformatf("column of %08x saw %0d RD and %0d WR, expected RD %s to %s and WR %s to %s", a, b, c,
+                               words[2], words[3], words[4], words[5]));
+      end
+      "wait_columns": begin
+        longint waited = 0;
+        bit write = (words[2] == "wr");
+        a = value_of(words[1], index);
+        b = value_of(words[3], index);
+        c = value_of(words[4], index);
+        while (longint'(count_of(write, 32'(a))) < b && waited < c) begin
+          @(posedge tb_top.clk);
+          waited++;
+        end
+        if (longint'(count_of(write, 32'(a))) < b)
+          case_error($sformatf("column of %08x saw %0d %s within %0d clocks, expected %0d", a,
+                               count_of(write, 32'(a)), words[2], c, b));
+      end
+      "within": begin
+        longint waited = 0;
+        longint unsigned count_before;
+        bit write = (words[2] == "wr");
+        a = value_of(words[1], index);
+        b = value_of(words[3], index);
+        count_before = count_of(write, 32'(b));
+        while (count_of(write, 32'(b)) == count_before && waited < a) begin
+          @(posedge tb_top.clk);
+          waited++;
+        end
+        if (count_of(write, 32'(b)) == count_before)
+          case_error($sformatf("no %s to the column of %08x within %0d clocks", words[2], b, a));
+        else note("case", $sformatf("%s %s to the column of %08x after %0d clocks", where(), words[2], b, waited));
+      end
+      "expect_refreshes": begin
+        int pc, bank, row, col;
+        a = value_of(words[1], index);
+        b = value_of(words[2], index);
+        decode(32'(a), pc, bank, row, col);
+        if (refpb_count[pc][bank] + refab_count[pc] < b)
+          case_error($sformatf("PC%0d bank %0d saw %0d REFpb and %0d REFab, expected at least %0d in all", pc, bank,
+                               refpb_count[pc][bank], refab_count[pc], b));
+        else
+          note("case", $sformatf("%s PC%0d bank %0d saw %0d REFpb and %0d REFab", where(), pc, bank,
+                                 refpb_count[pc][bank], refab_count[pc]));
+      end
+      "expect_debt": begin
+        int pc, bank, row, col, debt;
+        a = value_of(words[1], index);
+        decode(32'(a), pc, bank, row, col);
+        debt = tb_top.u_phy.refresh_debt(pc, bank);
+        if (debt < value_of(words[2], index) || debt > value_of(words[3], index))
+          case_error($sformatf("PC%0d bank %0d has refresh debt %0d in the device model, expected %s to %s", pc, bank,
+                               debt, words[2], words[3]));
+        else note("case", $sformatf("%s PC%0d bank %0d has refresh debt %0d", where(), pc, bank, debt));
+      end
+      "phy_update": tb_top.u_phy.phy_update(int'(value_of(words[1], index)), int'(value_of(words[2], index)));
+      "phy_update_train":
+      update_train(int'(value_of(words[1], index)), int'(value_of(words[2], index)),
+                   int'(value_of(words[3], index)));
+      "join": begin
+        longint waited = 0;
+        a = (words.size() > 1) ? value_of(words[1], index) : DEFAULT_TIMEOUT;
+        while (background_active > 0 && waited < a) begin
+          @(posedge tb_top.clk);
+          waited++;
+        end
+        if (background_active > 0) begin
+          case_error($sformatf("%0d background blocks still running after %0d clocks", background_active, a));
+          aborted = 1;
+        end
+      end
+      "check_errors": check_errors((words.size() > 1) ? 32'(value_of(words[1], index)) : 32'h0);
+      "expect_checked": begin
+        a = value_of(words[1], index);
+        if (rsd_model_checked_bytes() < a)
+          case_error($sformatf("only %0d read bytes checked, expected at least %0d", rsd_model_checked_bytes(), a));
+      end
+      default: begin
+        case_error({"operation '", op, "' cannot run here"});
+        aborted = 1;
+      end
+    endcase
+  endtask
+
+  // Blocks run with an explicit stack, because the simulator takes no
+  // recursive tasks. A background block is handed to the dispatcher.
+  task automatic exec_range(input int first, input int last, input longint index);
+    frame_t frames[$];
+    frame_t frame;
+    string words[$];
+    int n = first;
+    longint current = index;
+    while (n <= last && !aborted) begin
+      split(lines[n], words);
+      current_line = line_number[n];
+      if (words[0] == "repeat") begin
+        frame.start = n + 1;
+        frame.stop = block_end[n];
+        frame.count = value_of(words[1], current);
+        frame.index = 0;
+        if (frame.count <= 0) begin
+          n = block_end[n] + 1;
+          continue;
+        end
+        frames.push_back(frame);
+        current = 0;
+        n++;
+      end else if (words[0] == "end") begin
+        frame = frames[$];
+        if (frame.index + 1 < frame.count) begin
+          frame.index++;
+          frames[frames.size()-1] = frame;
+          current = frame.index;
+          n = frame.start;
+        end else begin
+          void'(frames.pop_back());
+          current = (frames.size() > 0) ? frames[$].index : index;
+          n++;
+        end
+      end else if (words[0] == "same_clock") begin
+        same_clock(n + 1, block_end[n] - 1, current);
+        n = block_end[n] + 1;
+      end else if (words[0] == "background") begin
+        background_requests.push_back('{first: n + 1, last: block_end[n] - 1, index: current});
+        background_active++;
+        n = block_end[n] + 1;
+      end else begin
+        exec_op(words, current);
+        n++;
+      end
+    end
+  endtask
+
+  task automatic dispatcher();
+    forever begin
+      wait (background_requests.size() > 0);
+      begin
+        block_t request = background_requests.pop_front();
+        fork
+          begin
+            automatic block_t block = request;
+            exec_range(block.first, block.last, block.index);
+            background_active--;
+          end
+        join_none
+      end
+    end
+  endtask
+
+  // A watchdog just inside the testbench's own, so that the report names the
+  // case line that hung.
+  task automatic watchdog();
+    wait (cycle + 2 >= tb_top.watchdog_limit);
+    fail("case", $sformatf("watchdog expired at %s", where()));
+    tb_top.finish_test();
+  endtask
+
+  // ENTRY
+  function automatic bit owns(input string name);
+    return name == "case" || (name.len() > 5 && name.substr(0, 4) == "case_");
+  endfunction
+
+  task automatic run(input string name);
+    string folder = "dv/tests/cases";
+    if (name == "case") begin
+      if (!$value$plusargs("CASE=%s", case_name)) begin
+        fail("case", "+TEST=case needs +CASE=<name>");
+        return;
+      end
+    end else begin
+      case_name = name.substr(5, name.len() - 1);
+    end
+    void'($value$plusargs("CASE_DIR=%s", folder));
+    case_path = {folder, "/", case_name, ".case"};
+    symbols["NUM_BANKS"] = NUM_BANKS;
+    symbols["QUEUE_DEPTH"] = QUEUE_DEPTH;
+    symbols["FIXED"] = 0;
+    symbols["INCR"] = 1;
+    symbols["WRAP"] = 2;
+    if (!load_case()) return;
+    note("case", $sformatf("case %s: %0d operations from %s", case_name, lines.size(), case_path));
+
+    for (int pc = 0; pc < NUM_PC; pc++) for (int bank = 0; bank < 64; bank++) open_row[pc][bank] = -1;
+    clear_counts();
+    fork
+      dispatcher();
+      watchdog();
+    join_none
+    tb_top.reset_for(8);
+    clocks(16);
+
+    exec_range(0, lines.size() - 1, 0);
+    if (aborted) return;
+
+    // END OF CASE
+    current_line = line_number[lines.size()-1];
+    wait_idle(DEFAULT_TIMEOUT, "end of case");
+    if (background_active > 0) case_error($sformatf("%0d background blocks still running at the end", background_active));
+    check_errors(~ERRORS_NEVER);
+    if (rsd_model_checked_bytes() == 0) case_error("no read byte was checked against the model");
+    note("case", $sformatf("%0d read bytes checked, %0d with a free order, worst limited read wait %0d clocks",
+                           rsd_model_checked_bytes(), rsd_model_free_order_bytes(), worst_read_wait));
+  endtask
+
+endmodule

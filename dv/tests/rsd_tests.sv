@@ -1,0 +1,639 @@
+`timescale 1ps / 1ps
+
+module rsd_tests #(
+    parameter int NUM_BANKS = 48,
+    parameter int QUEUE_DEPTH = 32
+) ();
+
+  import rsd_tb_pkg::*;
+  import rsd_model_pkg::*;
+
+  localparam int FIXED = 0;
+  localparam int INCR = 1;
+  localparam int WRAP = 2;
+  localparam int NUM_SIDS = NUM_BANKS / 16;
+  localparam int PEAK_BEATS_PER_CLOCK = 1;  // 128 bytes per clock is 51.2 GB/s
+
+  // BURST SHAPES
+  typedef struct {
+    logic [31:0] addr;
+    int len;
+    int size;
+    int burst;
+  } shape_t;
+
+  // HELPERS
+  task automatic clocks(input int n);
+    repeat (n) @(posedge tb_top.clk);
+  endtask
+
+  // Software starts initialization a few clocks after reset. The first_cycle
+  // test covers an access in the first clock.
+  task automatic start();
+    tb_top.reset_for(8);
+    clocks(16);
+    tb_top.init_controller();
+  endtask
+
+  // Wait until every queued request has completed and the model has nothing outstanding.
+  task automatic wait_idle(input int timeout = 200000);
+    int waited;
+    waited = 0;
+    while ((tb_top.u_axi.pending() > 0 || rsd_model_reads_outstanding() > 0 || rsd_model_writes_outstanding() > 0)
+           && waited < timeout) begin
+      @(posedge tb_top.clk);
+      waited++;
+    end
+    if (waited >= timeout)
+      fail("tests", $sformatf("not idle after %0d clocks: %0d queued, %0d reads and %0d writes outstanding", timeout,
+                              tb_top.u_axi.pending(), rsd_model_reads_outstanding(),
+                              rsd_model_writes_outstanding()));
+  endtask
+
+  task automatic wait_writes(input longint unsigned count, input int timeout = 100000);
+    int waited = 0;
+    while (tb_top.u_axi.b_count < count && waited < timeout) begin
+      @(posedge tb_top.clk);
+      waited++;
+    end
+    if (waited >= timeout) fail("tests", $sformatf("B count %0d did not reach %0d", tb_top.u_axi.b_count, count));
+  endtask
+
+  task automatic wait_reads(input longint unsigned count, input int timeout = 100000);
+    int waited = 0;
+    while (tb_top.u_axi.r_last_count < count && waited < timeout) begin
+      @(posedge tb_top.clk);
+      waited++;
+    end
+    if (waited >= timeout)
+      fail("tests", $sformatf("read count %0d did not reach %0d", tb_top.u_axi.r_last_count, count));
+  endtask
+
+  function automatic logic [31:0] mapped_base(input int sid);
+    return 32'(sid) << 30;
+  endfunction
+
+  // Random legal burst inside [base, base + span), span a multiple of 4 KB.
+  // With whole set, a write covers whole 32-byte columns.
+  function automatic shape_t random_shape(input logic [31:0] base, input int span, input int max_len,
+                                          input bit whole);
+    shape_t s;
+    int n, total, page, offset, kind;
+    kind = $urandom_range(9);
+    s.burst = (kind < 2) ? FIXED : (kind < 4) ? WRAP : INCR;
+    page = $urandom_range(span / 4096 - 1);
+    if (whole) begin
+      if (s.burst == FIXED) s.size = $urandom_range(7, 5);
+      else if (s.burst == WRAP) s.size = $urandom_range(7, 1);
+      else s.size = $urandom_range(7);
+    end else begin
+      s.size = $urandom_range(7);
+    end
+    n = 1 << s.size;
+    case (s.burst)
+      FIXED: begin
+        s.len = $urandom_range(max_len < 15 ? max_len : 15);
+        offset = $urandom_range(4096 - n);
+        if (whole) offset = offset & ~31;
+        else if ($urandom_range(1)) offset = offset & ~(n - 1);
+      end
+      WRAP: begin
+        do s.len = (2 << $urandom_range(3)) - 1; while (whole && n * (s.len + 1) < 32);
+        offset = $urandom_range(4096 - 1) & ~(n - 1);
+      end
+      default: begin
+        s.len = $urandom_range(max_len);
+        if (n * (s.len + 1) > 4096) s.len = 4096 / n - 1;
+        if (whole && n < 32) begin
+          total = ((n * (s.len + 1) + 31) / 32) * 32;
+          s.len = total / n - 1;
+          offset = $urandom_range((4096 - total) / 32) * 32;
+        end else begin
+          total = n * (s.len + 1);
+          offset = $urandom_range((4096 - total) / n) * n;
+          if (!whole && $urandom_range(3) == 0) offset += $urandom_range(n - 1);
+        end
+      end
+    endcase
+    s.addr = base + page * 4096 + offset;
+    return s;
+  endfunction
+
+  function automatic shape_t random_read_shape(input logic [31:0] base, input int span, input int max_len);
+    return random_shape(base, span, max_len, 1'b0);
+  endfunction
+
+  task automatic issue_write(input int id, input shape_t s, input bit partial = 0, input int strobe_pct = 100);
+    tb_top.u_axi.random_write(id, s.addr, s.len, s.size, s.burst, partial, strobe_pct);
+  endtask
+
+  task automatic issue_read(input int id, input shape_t s);
+    tb_top.u_axi.read(id, s.addr, s.len, s.size, s.burst);
+  endtask
+
+  function automatic shape_t chunk(input logic [31:0] addr);
+    shape_t s;
+    s.addr = addr;
+    s.len = 0;
+    s.size = 7;
+    s.burst = INCR;
+    return s;
+  endfunction
+
+  // One 32-byte column write or read, as a single beat of size 32.
+  function automatic shape_t column(input logic [31:0] chunk_addr, input int position);
+    shape_t s;
+    s.addr = chunk_addr + position * 32;
+    s.len = 0;
+    s.size = 5;
+    s.burst = INCR;
+    return s;
+  endfunction
+
+  task automatic require_checked(input longint minimum);
+    if (rsd_model_checked_bytes() < minimum)
+      fail("tests", $sformatf("only %0d read bytes checked, expected at least %0d", rsd_model_checked_bytes(),
+                              minimum));
+    else
+      note("tests", $sformatf("%0d read bytes checked, %0d with a free order", rsd_model_checked_bytes(),
+                              rsd_model_free_order_bytes()));
+  endtask
+
+  // SMOKE
+  task automatic test_smoke();
+    logic [31:0] address = 32'h0001_2300 & ~32'h7f;
+    start();
+    issue_write(1, chunk(address));
+    wait_writes(1);
+    issue_read(1, chunk(address));
+    issue_read(1, chunk(address + 32'h0010_0000));
+    wait_reads(2);
+    wait_idle();
+    require_checked(256);
+  endtask
+
+  // BURSTS
+  // Every type and size with whole-column strobes; each write is read back
+  // after its B with the same shape and with a random shape over its page.
+  task automatic test_bursts();
+    shape_t s;
+    logic [31:0] base;
+    int lengths[$];
+    longint unsigned writes = 0, reads = 0;
+    start();
+    tb_top.u_axi.r_ready_pct = 70;
+    tb_top.u_axi.b_ready_pct = 70;
+    for (int burst = FIXED; burst <= WRAP; burst++) begin
+      for (int size = 0; size <= 7; size++) begin
+        lengths.delete();
+        if (burst == FIXED) lengths = '{0, 1, 3, 15};
+        else if (burst == WRAP) lengths = '{1, 3, 7, 15};
+        else lengths = '{0, 1, 2, 7, 15, (size < 4) ? 255 : 4096 / (1 << size) - 1, $urandom_range(255)};
+        foreach (lengths[i]) begin
+          int n = 1 << size;
+          s.burst = burst;
+          s.size = size;
+          s.len = lengths[i];
+          if (burst == INCR && n * (s.len + 1) > 4096) s.len = 4096 / n - 1;
+          base = mapped_base($urandom_range(NUM_SIDS - 1)) + ($urandom_range(255) << 12);
+          if (burst == INCR && s.len == 4096 / n - 1) s.addr = base;
+          else if (burst == WRAP) s.addr = base + ($urandom_range(4095) & ~(n - 1));
+          else s.addr = base + ($urandom_range(4096 - n * (s.len + 1)) & ~(n - 1));
+
+          // Writes go only where they cover whole columns.
+          if (burst == INCR && n < 32) s.addr = s.addr & ~32'd31;
+          if (burst == FIXED ? (n >= 32 && s.addr % 32 == 0) :
+              burst == WRAP ? (n * (s.len + 1) >= 32) :
+              (s.addr % 32 == 0 && (n >= 32 || (n * (s.len + 1)) % 32 == 0))) begin
+            tb_top.u_axi.random_write($urandom_range(255), s.addr, s.len, s.size, s.burst, 0, 75);
+            writes++;
+            wait_writes(writes);
+          end
+          issue_read($urandom_range(255), s);
+          issue_read($urandom_range(255), random_read_shape(base, 4096, 255));
+          reads += 2;
+          if (burst == INCR && size < 7) begin
+            s.addr = base + $urandom_range(4096 - n * (s.len + 1));
+            issue_read($urandom_range(255), s);
+            reads++;
+          end
+          wait_reads(reads);
+        end
+      end
+    end
+    wait_idle();
+    note("tests", $sformatf("%0d writes and %0d reads", writes, reads));
+    require_checked(100000);
+  endtask
+
+  // PARTIAL
+  // Byte strobes that leave columns partial, including narrow FIXED writes.
+  task automatic test_partial();
+    shape_t s;
+    logic [31:0] base;
+    start();
+    tb_top.u_axi.r_ready_pct = 80;
+    tb_top.u_axi.b_ready_pct = 80;
+    base = mapped_base(0) + 32'h0004_0000;
+    for (int i = 0; i < 600; i++) begin
+      s = random_shape(base, 16384, 16, 1'b0);
+      if ($urandom_range(2) == 0) issue_read($urandom_range(15), random_read_shape(base, 16384, 8));
+      else issue_write($urandom_range(15), s, 1'b1, $urandom_range(90, 10));
+      if ($urandom_range(7) == 0) wait_idle();
+    end
+    wait_idle();
+    for (int page = 0; page < 4; page++) begin
+      issue_read(3, '{addr: base + page * 4096, len: 31, size: 7, burst: INCR});
+    end
+    wait_idle();
+    require_checked(20000);
+  endtask
+
+  // RANDOM
+  task automatic random_traffic(input int count, input logic [31:0] base, input int span, input int max_len,
+                                input int read_pct, input int ids);
+    for (int i = 0; i < count; i++) begin
+      int id = $urandom_range(ids - 1);
+      if ($urandom_range(99) < read_pct) issue_read(id, random_read_shape(base, span, max_len));
+      else issue_write(id, random_shape(base, span, max_len, 1'b1), 1'b0, $urandom_range(100, 50));
+      while (tb_top.u_axi.pending() > 64) @(posedge tb_top.clk);
+    end
+  endtask
+
+  task automatic test_random();
+    start();
+    tb_top.u_axi.r_ready_pct = 60;
+    tb_top.u_axi.b_ready_pct = 60;
+    tb_top.u_axi.aw_idle_pct = 20;
+    tb_top.u_axi.ar_idle_pct = 20;
+    tb_top.u_axi.w_idle_pct = 10;
+    for (int phase = 0; phase < 4; phase++) begin
+      int sid = $urandom_range(NUM_SIDS - 1);
+      tb_top.u_axi.w_before_aw = phase[0];
+      random_traffic(1500, mapped_base(sid) + (phase << 20), 65536, phase == 3 ? 63 : 7, 55, 256);
+      tb_top.u_axi.r_ready_pct = 60 + 13 * phase;
+      tb_top.u_axi.b_ready_pct = 100 - 13 * phase;
+    end
+    wait_idle();
+    require_checked(500000);
+  endtask
+
+  // DECERR
+  // Unmapped stack IDs, mixed with good traffic of the same IDs.
+  task automatic test_decerr();
+    logic [31:0] good, bad, data;
+    bit slverr;
+    int bad_sid;
+    start();
+    tb_top.u_axi.r_ready_pct = 70;
+    tb_top.u_axi.b_ready_pct = 70;
+    for (int i = 0; i < 800; i++) begin
+      int id = $urandom_range(7);
+      good = mapped_base($urandom_range(NUM_SIDS - 1)) + ($urandom_range(15) << 12);
+      bad_sid = $urandom_range(3, NUM_SIDS);
+      bad = (32'(bad_sid) << 30) | (good & 32'h3fff_ffff);
+      case ($urandom_range(3))
+        0: issue_read(id, random_read_shape(good & ~32'hfff, 4096, 15));
+        1: issue_write(id, random_shape(good & ~32'hfff, 4096, 15, 1'b1));
+        2: issue_read(id, random_read_shape(bad & ~32'hfff, 4096, 15));
+        default: issue_write(id, random_shape(bad & ~32'hfff, 4096, 15, 1'b1));
+      endcase
+      while (tb_top.u_axi.pending() > 32) @(posedge tb_top.clk);
+    end
+    wait_idle();
+
+    // Sticky decode error, its address, irq, and the W1C clear.
+    tb_top.u_apb.apb_read(tb_top.REG_ERROR, data, slverr);
+    if (slverr || !data[tb_top.ERROR_DECODE]) fail("tests", $sformatf("ERROR %08x after decode errors", data));
+    if (!tb_top.irq) fail("tests", "irq low with a decode error enabled");
+    tb_top.u_apb.apb_read(tb_top.REG_DECODE_ADDR, data, slverr);
+    if (slverr || data[31:30] < NUM_SIDS) fail("tests", $sformatf("DECODE_ADDR %08x is a mapped address", data));
+    tb_top.u_apb.apb_write(tb_top.REG_ERROR, 32'd1 << tb_top.ERROR_DECODE, 4'hf, slverr);
+    tb_top.u_apb.apb_read(tb_top.REG_ERROR, data, slverr);
+    if (data[tb_top.ERROR_DECODE]) fail("tests", "ERROR.DECODE not cleared by writing one");
+    clocks(2);
+    if (tb_top.irq) fail("tests", "irq high after the error was cleared");
+    require_checked(10000);
+  endtask
+
+  // RAW ORDER
+  // After a B, reads from the same and other IDs must see the write.
+  task automatic test_raw_order();
+    logic [31:0] address;
+    longint unsigned writes = 0, reads = 0;
+    start();
+    for (int i = 0; i < 400; i++) begin
+      int writer = $urandom_range(15);
+      address = mapped_base($urandom_range(NUM_SIDS - 1)) + ($urandom_range(63) << 7);
+      if ($urandom_range(1)) issue_write(writer, chunk(address));
+      else issue_write(writer, column(address, $urandom_range(3)));
+      writes++;
+      if ($urandom_range(3) == 0) begin
+        // Read before the B: either value is accepted.
+        issue_read($urandom_range(15), chunk(address));
+        reads++;
+      end
+      wait_writes(writes);
+      issue_read(writer, chunk(address));
+      issue_read((writer + 1 + $urandom_range(14)) % 16, chunk(address));
+      issue_read($urandom_range(15), column(address, $urandom_range(3)));
+      reads += 3;
+      if ($urandom_range(1)) wait_reads(reads);
+    end
+    wait_idle();
+    require_checked(100000);
+  endtask
+
+  // OUTSTANDING
+  task automatic test_outstanding();
+    start();
+    tb_top.u_axi.hold_r = 1;
+    tb_top.u_axi.hold_b = 1;
+    for (int i = 0; i <= 128; i++) issue_read(i % 16, chunk(mapped_base(0) + i * 128));
+    for (int i = 0; i <= 64; i++) issue_write(16 + i % 16, chunk(mapped_base(0) + 32'h0010_0000 + i * 128));
+    clocks(3000);
+    if (tb_top.u_axi.ar_count != 128)
+      fail("tests", $sformatf("%0d reads accepted with R held, expected 128", tb_top.u_axi.ar_count));
+    if (tb_top.u_axi.aw_count != 64)
+      fail("tests", $sformatf("%0d writes accepted with B held, expected 64", tb_top.u_axi.aw_count));
+    note("tests", $sformatf("reads accepted %0d, writes accepted %0d", tb_top.u_axi.ar_count, tb_top.u_axi.aw_count));
+
+    // One R beat completes a read, so the 129th AR may then be taken.
+    tb_top.u_axi.hold_r = 0;
+    tb_top.u_axi.r_ready_pct = 100;
+    while (tb_top.u_axi.r_last_count == 0) begin
+      if (tb_top.u_axi.ar_count > 128) fail("tests", "129th AR accepted before any read completed");
+      @(posedge tb_top.clk);
+      #1;
+    end
+    tb_top.u_axi.hold_r = 1;
+    clocks(200);
+    if (tb_top.u_axi.ar_count != 129) fail("tests", "129th AR not accepted after a read completed");
+
+    tb_top.u_axi.hold_b = 0;
+    while (tb_top.u_axi.b_count == 0) begin
+      if (tb_top.u_axi.aw_count > 64) fail("tests", "65th AW accepted before any B");
+      @(posedge tb_top.clk);
+      #1;
+    end
+    tb_top.u_axi.hold_b = 1;
+    clocks(200);
+    if (tb_top.u_axi.aw_count != 65) fail("tests", "65th AW not accepted after a B");
+    tb_top.u_axi.hold_r = 0;
+    tb_top.u_axi.hold_b = 0;
+    wait_idle();
+    require_checked(129 * 128);
+  endtask
+
+  // RESET IN MID TRAFFIC
+  task automatic test_reset_mid();
+    logic [31:0] base;
+    start();
+    base = mapped_base(0) + 32'h0020_0000;
+    tb_top.u_axi.r_ready_pct = 70;
+    tb_top.u_axi.b_ready_pct = 70;
+
+    // Settled data that must survive the reset.
+    for (int i = 0; i < 32; i++) issue_write(i, chunk(base + 32'h8000 + i * 128));
+    wait_idle();
+    clocks(21000);
+
+    fork
+      random_traffic(2000, base, 32768, 15, 50, 64);
+      begin
+        clocks(1500 + $urandom_range(1000));
+        tb_top.reset_now(10);
+      end
+    join_any
+    disable fork;
+    tb_top.u_axi.flush();
+    clocks(16);
+    tb_top.init_controller();
+
+    // Old contents, then fresh traffic over the same bytes.
+    for (int i = 0; i < 32; i++) issue_read(i, chunk(base + 32'h8000 + i * 128));
+    for (int page = 0; page < 8; page++) issue_read(page, '{addr: base + page * 4096, len: 31, size: 7, burst: INCR});
+    wait_idle();
+    random_traffic(1500, base, 32768, 15, 50, 64);
+    wait_idle();
+    require_checked(100000);
+  endtask
+
+  // ACCESS IN THE FIRST CLOCK AFTER RESET
+  task automatic test_first_cycle();
+    logic [31:0] data, expected;
+    bit slverr;
+    tb_top.rst_n = 1'b0;
+    clocks(8);
+    issue_read(5, chunk(mapped_base(0) + 32'h1000));
+    issue_write(6, chunk(mapped_base(0) + 32'h1000));
+    @(negedge tb_top.clk);
+    tb_top.rst_n = 1'b1;
+
+    // APB in the first clock after reset, AXI valid held from the first clock.
+    tb_top.u_apb.apb_write(tb_top.REG_ERROR_ENABLE, 32'h5, 4'hf, slverr);
+    if (slverr) fail("tests", "PSLVERR on an APB write in the first clock after reset");
+    tb_top.u_apb.apb_read(tb_top.REG_ERROR_ENABLE, data, slverr);
+    if (slverr || data != 32'h5)
+      fail("tests", $sformatf("ERROR_ENABLE reads %08x after writing 5 in the first clock after reset", data));
+    tb_top.u_apb.apb_write(tb_top.REG_ERROR_ENABLE, 32'hf, 4'hf, slverr);
+    tb_top.u_apb.apb_read(tb_top.REG_CONFIG, data, slverr);
+    expected = (32'd15 << 20) | (32'd8 << 16) | (32'(QUEUE_DEPTH) << 8) | 32'(NUM_BANKS);
+    if (slverr || data != expected)
+      fail("tests", $sformatf("first APB read after reset: CONFIG %08x slverr %0d, expected %08x", data, slverr,
+                              expected));
+    tb_top.u_apb.apb_read(tb_top.REG_CTRL, data, slverr);
+    if (slverr || data != tb_top.CTRL_RESET) fail("tests", $sformatf("CTRL %08x after reset", data));
+    tb_top.u_apb.apb_read(tb_top.REG_STATUS, data, slverr);
+    if (slverr || data[tb_top.STATUS_READY]) fail("tests", "READY set before INIT_START");
+    clocks(200);
+    if (tb_top.u_axi.ar_count != 0 || tb_top.u_axi.aw_count != 0)
+      fail("tests", "AXI transfer accepted before INIT_START");
+    tb_top.init_controller();
+    wait_idle();
+
+    // INIT_START itself in the first clock after a second reset.
+    tb_top.rst_n = 1'b0;
+    clocks(8);
+    issue_read(5, chunk(mapped_base(0) + 32'h2000));
+    @(negedge tb_top.clk);
+    tb_top.rst_n = 1'b1;
+    tb_top.init_controller();
+    wait_idle();
+    require_checked(256);
+  endtask
+
+  // USE CASE 1: STREAMING READS
+  task automatic test_stream();
+    longint unsigned first_clock, beats_at_start, window = 200000;
+    logic [31:0] address;
+    real efficiency;
+    int id;
+    start();
+    address = mapped_base(0);
+    id = 0;
+    fork
+      forever begin
+        while (tb_top.u_axi.ar_queue.size() > 8) @(posedge tb_top.clk);
+        issue_read(id, chunk(address));
+        id = (id + 1) % 16;
+        address += 128;
+        if (address[29:0] == 0) address = mapped_base(0);
+        @(posedge tb_top.clk);
+        while (tb_top.u_axi.ar_queue.size() > 8) @(posedge tb_top.clk);
+      end
+      begin
+        wait (tb_top.u_axi.ar_count > 0);
+        first_clock = tb_top.u_scoreboard.clock_count;
+        beats_at_start = tb_top.u_axi.r_count;
+        clocks(int'(window));
+        efficiency = 100.0 * real'(tb_top.u_axi.r_count - beats_at_start) / real'(window * PEAK_BEATS_PER_CLOCK);
+      end
+    join_any
+    disable fork;
+    $display("MEASURE stream_efficiency %0.2f target 90", efficiency);
+    if (efficiency < 90.0) fail("tests", $sformatf("stream efficiency %0.2f%% below 90%%", efficiency));
+    wait_idle();
+    require_checked(100000);
+  endtask
+
+  // USE CASE 2: MIXED TRAINING TRAFFIC
+  // Two reads per write, eight 128-byte requests per opened row, rows
+  // scattered over every bank.
+  task automatic test_mixed();
+    longint unsigned window = 100000;
+    real utilization;
+    logic [31:0] row_base;
+    start();
+    fork
+      forever begin
+        row_base = mapped_base($urandom_range(NUM_SIDS - 1)) | ($urandom_range(32'h7fff) << 15)
+                   | ($urandom_range(3) << 13) | ($urandom_range(7) << 7);
+        for (int c = 0; c < 8; c++) begin
+          int id = $urandom_range(31);
+          if ($urandom_range(2) == 0) issue_write(id, chunk(row_base + c * 1024));
+          else issue_read(id, chunk(row_base + c * 1024));
+        end
+        while (tb_top.u_axi.pending() > 48) @(posedge tb_top.clk);
+      end
+      begin
+        clocks(5000);
+        tb_top.u_phy.clear_counters();
+        clocks(int'(window));
+        utilization = 100.0 * tb_top.data_bus_utilization();
+      end
+    join_any
+    disable fork;
+    $display("MEASURE mixed_utilization %0.2f target 80", utilization);
+    if (utilization < 80.0) fail("tests", $sformatf("mixed utilization %0.2f%% below 80%%", utilization));
+    wait_idle();
+    require_checked(100000);
+  endtask
+
+  // O2: FORWARDING WHILE ONE COLUMN POSITION STREAMS
+  task automatic test_o2();
+    logic [31:0] target, stream;
+    start();
+    stream = mapped_base(0) + 32'h0100_0000;
+    for (int i = 0; i < 300; i++) begin
+      target = mapped_base(0) + 32'h0200_0000 + ($urandom_range(255) << 7);
+      for (int k = 0; k < 24; k++) issue_read(k % 8, column(stream + ((i * 24 + k) << 7), 0));
+      issue_write(8, chunk(target));
+      issue_read(9, chunk(target));
+      issue_read(10, column(target, 0));
+      for (int k = 0; k < 8; k++) issue_read(k % 8, column(stream + ((i * 24 + k) << 7), 0));
+      if (i % 8 == 7) wait_idle();
+    end
+    wait_idle();
+    require_checked(100000);
+  endtask
+
+  // O3: MERGE WITH HAZARDS
+  // R_a col 2, W0 cols 2-3, R_b col 3, W1 cols 0-1, W2 col 2 in one chunk,
+  // presented one per clock; the final read must hold W2 in column 2.
+  task automatic o3_write(input int id, input logic [31:0] chunk_addr, input logic [3:0] columns);
+    logic [1023:0] data[$];
+    logic [127:0] strb[$];
+    logic [1023:0] d;
+    logic [127:0] s;
+    for (int word = 0; word < 32; word++) d[word*32+:32] = $urandom;
+    s = '0;
+    for (int c = 0; c < 4; c++) if (columns[c]) s[c*32+:32] = '1;
+    data.push_back(d);
+    strb.push_back(s);
+    tb_top.u_axi.write(id, chunk_addr, 0, 7, INCR, data, strb);
+  endtask
+
+  task automatic test_o3();
+    logic [31:0] target;
+    start();
+    for (int i = 0; i < 200; i++) begin
+      int ida = $urandom_range(3), idb = 4 + $urandom_range(3), idw = 8 + $urandom_range(7);
+      target = mapped_base($urandom_range(NUM_SIDS - 1)) + ($urandom_range(1023) << 7);
+      tb_top.u_axi.w_before_aw = i[0];
+      @(posedge tb_top.clk);
+      issue_read(ida, column(target, 2));
+      @(posedge tb_top.clk);
+      o3_write(idw, target, 4'b1100);
+      @(posedge tb_top.clk);
+      issue_read(idb, column(target, 3));
+      @(posedge tb_top.clk);
+      o3_write($urandom_range(1) ? idw : idw ^ 1, target, 4'b0011);
+      @(posedge tb_top.clk);
+      o3_write($urandom_range(1) ? idw : idw ^ 2, target, 4'b0100);
+      wait_idle();
+      issue_read(ida, chunk(target));
+      wait_idle();
+    end
+    require_checked(200 * 192);
+  endtask
+
+  // O5: ROB LINK IN THE CLOCK OF THE TAIL'S LAST BEAT
+  // The second AR of one ID is handshaked at every offset around the first
+  // chunk's last beat, which RREADY releases.
+  task automatic test_o5();
+    logic [31:0] address;
+    longint unsigned reads = 0;
+    start();
+    for (int round = 0; round < 3; round++) begin
+      for (int offset = 0; offset < 24; offset++) begin
+        address = mapped_base(0) + ((round * 64 + offset) << 7);
+        tb_top.u_axi.hold_r = 1;
+        issue_read(7, '{addr: address, len: round, size: 7, burst: INCR});
+        reads++;
+        wait (tb_top.s_axi_rvalid === 1'b1);
+        clocks(4);
+        issue_read(7, '{addr: address + 32'h0100_0000, len: round, size: 7, burst: INCR});
+        reads++;
+        wait (tb_top.u_axi.ar_count == reads);
+        clocks(offset);
+        tb_top.u_axi.hold_r = 0;
+        wait_reads(reads, 5000);
+      end
+    end
+    wait_idle();
+    require_checked(128 * 2 * 24 * 3);
+  endtask
+
+  // DISPATCH
+  task automatic run(input string name);
+    case (name)
+      "smoke": test_smoke();
+      "bursts": test_bursts();
+      "partial": test_partial();
+      "random": test_random();
+      "decerr": test_decerr();
+      "raw_order": test_raw_order();
+      "outstanding": test_outstanding();
+      "reset_mid": test_reset_mid();
+      "first_cycle": test_first_cycle();
+      "stream": test_stream();
+      "mixed": test_mixed();
+      "o2": test_o2();
+      "o3": test_o3();
+      "o5": test_o5();
+      default: fail("tests", {"unknown test ", name});
+    endcase
+  endtask
+
+endmodule

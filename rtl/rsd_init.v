@@ -1,0 +1,296 @@
+// Power-up table sequencer, PHY updates and the channel stop.
+module rsd_init (
+    clk,
+    rst_n,
+    cfg_init_start,
+    cfg_table_len,
+    cfg_update_interval,
+    csr_table_we,
+    csr_table_addr,
+    csr_table_wdata,
+    init_table_rdata,
+    phy_init_complete,
+    phy_update_req,
+    phy_update_ack,
+    ctrl_update_req,
+    ctrl_update_ack,
+    pc_quiet,
+    pc_init_ack,
+    ref_forced_any,
+    init_req_valid,
+    init_req_cmd,
+    init_req_mr,
+    init_req_value,
+    init_stop,
+    init_ready,
+    init_busy,
+    init_in_update,
+    init_update_err,
+    init_ref_enable
+);
+
+  `include "rsd_defs.vh"
+  `include "rsd_timing.vh"
+
+  localparam integer TABLE_DEPTH = 32;
+  localparam integer TABLE_ADDR_W = 5;
+  localparam integer TABLE_W = 32;
+  localparam integer WAIT_W = 24;
+  localparam integer INTERVAL_W = 24;
+  localparam integer HOLD_W = 10;
+
+  // Table entry: [31:30] kind, [11:8] MR number, [7:0] MR value, [23:0] wait in clocks
+  localparam [1:0] KIND_WAIT = 2'd0;
+  localparam [1:0] KIND_MRS = 2'd1;
+  localparam [1:0] KIND_PREA = 2'd2;
+  localparam [1:0] KIND_REFAB = 2'd3;
+
+  // The first wait covers a REFab or a write in flight at reset: tRFCab plus write to precharge, in clocks.
+  localparam integer RESET_WAIT = (RSD_TRFCAB_PS + RSD_TWR2PRE_PS + RSD_CLOCK_PS - 1) / RSD_CLOCK_PS;
+  localparam integer MRD_WAIT = (RSD_TMRD_PS + RSD_CLOCK_PS - 1) / RSD_CLOCK_PS;
+  localparam integer DEFAULT_LEN = 12;
+  // An update may be held for 1 us, 400 clocks.
+  localparam integer HOLD_MAX = RSD_UPDATE_HOLD_MAX_PS / RSD_CLOCK_PS;
+
+  // Sequencer states
+  localparam integer STATE_W = 3;
+  localparam [STATE_W-1:0] ST_IDLE = 3'd0;
+  localparam [STATE_W-1:0] ST_PHY_WAIT = 3'd1;
+  localparam [STATE_W-1:0] ST_STEP = 3'd2;
+  localparam [STATE_W-1:0] ST_ISSUE = 3'd3;
+  localparam [STATE_W-1:0] ST_WAIT = 3'd4;
+  localparam [STATE_W-1:0] ST_RUN = 3'd5;
+
+  // Update states
+  localparam integer UPD_W = 3;
+  localparam [UPD_W-1:0] UPD_NONE = 3'd0;
+  localparam [UPD_W-1:0] UPD_QUIESCE = 3'd1;
+  localparam [UPD_W-1:0] UPD_PHY_ACK = 3'd2;
+  localparam [UPD_W-1:0] UPD_CTRL_REQ = 3'd3;
+  localparam [UPD_W-1:0] UPD_RESUME = 3'd4;
+  localparam [UPD_W-1:0] UPD_DRAIN = 3'd5;
+
+  input wire clk;
+  input wire rst_n;
+
+  // REGISTERS
+  input wire cfg_init_start;
+  input wire [TABLE_ADDR_W:0] cfg_table_len;
+  input wire [INTERVAL_W-1:0] cfg_update_interval;  // clocks, 0 disables
+  input wire csr_table_we;
+  input wire [TABLE_ADDR_W-1:0] csr_table_addr;
+  input wire [TABLE_W-1:0] csr_table_wdata;
+  output wire [TABLE_W-1:0] init_table_rdata;
+
+  // PHY
+  input wire phy_init_complete;
+  input wire phy_update_req;
+  output wire phy_update_ack;
+  output wire ctrl_update_req;
+  input wire ctrl_update_ack;
+
+  // PSEUDO-CHANNELS
+  input wire [RSD_NUM_PC-1:0] pc_quiet;
+  input wire [RSD_NUM_PC-1:0] pc_init_ack;
+  input wire [RSD_NUM_PC-1:0] ref_forced_any;
+  output wire init_req_valid;
+  output wire [RSD_ROW_CMD_W-1:0] init_req_cmd;
+  output wire [RSD_MR_NUM_W-1:0] init_req_mr;
+  output wire [RSD_MR_VALUE_W-1:0] init_req_value;
+  output wire init_stop;
+  output wire init_ready;
+  output wire init_busy;
+  output wire init_in_update;
+  output wire init_update_err;
+  output wire init_ref_enable;  // refresh may be issued
+
+  integer index;
+
+  // TABLE
+  reg [TABLE_W-1:0] table_q[0:TABLE_DEPTH-1];
+
+  function automatic [TABLE_W-1:0] default_entry;
+    input integer position;
+    begin
+      case (position)
+        0: default_entry = {KIND_WAIT, 6'd0, RESET_WAIT[WAIT_W-1:0]};
+        1: default_entry = {KIND_PREA, 30'd0};
+        2: default_entry = {KIND_WAIT, 6'd0, MRD_WAIT[WAIT_W-1:0]};
+        3: default_entry = {KIND_MRS, 18'd0, 4'd0, 8'h0e};
+        4: default_entry = {KIND_MRS, 18'd0, 4'd1, 8'h08};
+        5: default_entry = {KIND_MRS, 18'd0, 4'd2, 8'h00};
+        6: default_entry = {KIND_MRS, 18'd0, 4'd3, 8'h00};
+        7: default_entry = {KIND_MRS, 18'd0, 4'd4, 8'h00};
+        8: default_entry = {KIND_MRS, 18'd0, 4'd5, 8'h00};
+        9: default_entry = {KIND_MRS, 18'd0, 4'd6, 8'h00};
+        10: default_entry = {KIND_REFAB, 30'd0};
+        11: default_entry = {KIND_REFAB, 30'd0};
+        default: default_entry = {KIND_WAIT, 30'd0};
+      endcase
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (index = 0; index < TABLE_DEPTH; index = index + 1) begin
+        table_q[index] <= default_entry(index);
+      end
+    end else if (csr_table_we) begin
+      table_q[csr_table_addr] <= csr_table_wdata;
+    end
+  end
+
+  assign init_table_rdata = table_q[csr_table_addr];
+
+  // SEQUENCER
+  reg [STATE_W-1:0] state_q;
+  reg [TABLE_ADDR_W:0] step_q;
+  reg [WAIT_W-1:0] wait_q;
+  reg [1:0] entry_kind;
+  reg [RSD_MR_NUM_W-1:0] entry_mr;
+  reg [RSD_MR_VALUE_W-1:0] entry_value;
+  reg [RSD_NUM_PC-1:0] acked_q;
+  // Bits 29:24 of a table entry are reserved and read as written.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TABLE_W-1:0] table_entry = table_q[step_q[TABLE_ADDR_W-1:0]];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [RSD_NUM_PC-1:0] acked_now = acked_q | pc_init_ack;
+  wire issue_done = &acked_now;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_IDLE;
+      step_q <= {(TABLE_ADDR_W + 1) {1'b0}};
+      wait_q <= {WAIT_W{1'b0}};
+      entry_kind <= KIND_WAIT;
+      entry_mr <= {RSD_MR_NUM_W{1'b0}};
+      entry_value <= {RSD_MR_VALUE_W{1'b0}};
+      acked_q <= {RSD_NUM_PC{1'b0}};
+    end else begin
+      case (state_q)
+        ST_IDLE: if (cfg_init_start) state_q <= ST_PHY_WAIT;
+        ST_PHY_WAIT: begin
+          step_q <= {(TABLE_ADDR_W + 1) {1'b0}};
+          if (phy_init_complete) state_q <= ST_STEP;
+        end
+        ST_STEP: begin
+          acked_q <= {RSD_NUM_PC{1'b0}};
+          if (step_q >= cfg_table_len || step_q == TABLE_DEPTH[TABLE_ADDR_W:0]) begin
+            state_q <= ST_RUN;
+          end else begin
+            entry_kind <= table_entry[TABLE_W-1-:2];
+            entry_mr <= table_entry[8+:RSD_MR_NUM_W];
+            entry_value <= table_entry[0+:RSD_MR_VALUE_W];
+            wait_q <= table_entry[WAIT_W-1:0];
+            step_q <= step_q + 1'b1;
+            state_q <= (table_entry[TABLE_W-1-:2] == KIND_WAIT) ? ST_WAIT : ST_ISSUE;
+          end
+        end
+        ST_ISSUE: begin
+          acked_q <= acked_now;
+          if (issue_done) state_q <= ST_STEP;
+        end
+        ST_WAIT: begin
+          if (wait_q == {WAIT_W{1'b0}}) state_q <= ST_STEP;
+          else wait_q <= wait_q - 1'b1;
+        end
+        default: state_q <= ST_RUN;
+      endcase
+    end
+  end
+
+  // A PC that has acked is masked, and the ack clock itself is masked because the request register
+  // still shows the command that is on the port.
+  reg [RSD_NUM_PC-1:0] ack_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_q <= {RSD_NUM_PC{1'b0}};
+    end else begin
+      ack_q <= pc_init_ack;
+    end
+  end
+
+  assign init_req_valid = state_q == ST_ISSUE && !issue_done && !(|ack_q);
+  assign init_req_cmd = entry_kind == KIND_MRS ? RSD_CMD_MRS :
+                        entry_kind == KIND_PREA ? RSD_CMD_PREA : RSD_CMD_REFAB;
+  assign init_req_mr = entry_mr;
+  assign init_req_value = entry_value;
+  assign init_ready = state_q == ST_RUN;
+  assign init_busy = state_q != ST_IDLE && state_q != ST_RUN;
+
+  // UPDATES
+  // The ack waits for the forced refreshes, so back-to-back updates cannot run the debt past its limit.
+  reg [UPD_W-1:0] upd_q;
+  reg from_phy_q;
+  reg [INTERVAL_W-1:0] interval_q;
+  reg [HOLD_W-1:0] hold_q;
+  reg [1:0] settle_q;
+  reg update_err_q;
+  wire interval_due = cfg_update_interval != {INTERVAL_W{1'b0}} && interval_q >= cfg_update_interval;
+  wire quiet = (&pc_quiet) && !(|ref_forced_any) && settle_q == 2'd3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_q <= UPD_NONE;
+      from_phy_q <= 1'b0;
+      interval_q <= {INTERVAL_W{1'b0}};
+      hold_q <= {HOLD_W{1'b0}};
+      settle_q <= 2'd0;
+      update_err_q <= 1'b0;
+    end else begin
+      update_err_q <= 1'b0;
+      if (upd_q == UPD_NONE || upd_q == UPD_RESUME || (upd_q == UPD_QUIESCE && quiet))
+        settle_q <= 2'd0;
+      else if (settle_q != 2'd3) settle_q <= settle_q + 1'b1;
+
+      if (upd_q == UPD_NONE && state_q == ST_RUN && interval_q != {INTERVAL_W{1'b1}}) begin
+        interval_q <= interval_q + 1'b1;
+      end
+
+      case (upd_q)
+        UPD_NONE: begin
+          if (state_q == ST_RUN && phy_update_req) begin
+            upd_q <= UPD_QUIESCE;
+            from_phy_q <= 1'b1;
+          end else if (state_q == ST_RUN && interval_due && !(|ref_forced_any)) begin
+            upd_q <= UPD_QUIESCE;
+            from_phy_q <= 1'b0;
+          end
+        end
+        UPD_QUIESCE: begin
+          hold_q <= {HOLD_W{1'b0}};
+          if (quiet) upd_q <= UPD_DRAIN;
+        end
+        UPD_DRAIN: begin
+          if (settle_q == 2'd3) upd_q <= from_phy_q ? UPD_PHY_ACK : UPD_CTRL_REQ;
+        end
+        UPD_PHY_ACK: begin
+          if (hold_q != {HOLD_W{1'b1}}) hold_q <= hold_q + 1'b1;
+          if (hold_q == HOLD_MAX[HOLD_W-1:0]) update_err_q <= 1'b1;
+          if (!phy_update_req) upd_q <= UPD_RESUME;
+        end
+        UPD_CTRL_REQ: begin
+          interval_q <= {INTERVAL_W{1'b0}};
+          if (ctrl_update_ack) upd_q <= UPD_RESUME;
+        end
+        default: upd_q <= UPD_NONE;
+      endcase
+    end
+  end
+
+  assign phy_update_ack = upd_q == UPD_PHY_ACK;
+  assign ctrl_update_req = upd_q == UPD_CTRL_REQ;
+  assign init_in_update = upd_q != UPD_NONE;
+  assign init_update_err = update_err_q;
+
+  // Refresh runs from READY on, and stops while the PHY owns the channel.
+  // A refresh picked before the ack would reach the port after it, so refresh stops in the drain
+  // clocks before the ack as well.
+  assign init_ref_enable = state_q == ST_RUN && upd_q != UPD_DRAIN && upd_q != UPD_PHY_ACK &&
+      upd_q != UPD_CTRL_REQ;
+
+  // Stop holds every PC while the table has not run and while an update is open.
+  assign init_stop = state_q != ST_RUN || upd_q != UPD_NONE;
+
+endmodule
