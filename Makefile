@@ -217,8 +217,75 @@ formal:
 	done; exit $$status
 
 # COVERAGE
-coverage:
-	@echo "ERROR: coverage flow not ready" >&2; exit 1
+# Every line of every test list runs on a model built with line, branch and
+# cover-point counters. Data of passing runs is merged, annotated and checked by
+# dv/coverage/report.py. A failed run, a run without a data file or a figure below
+# its target fails the target.
+COV := $(BUILD)/coverage
+COV_TIMEOUT ?= 3600
+COV_LISTS = $(wildcard $(TESTS_LIST) dv/tests/ctrl_tests.list dv/tests/cases/cases.list)
+COV_SPECS := $(shell for list in $(COV_LISTS); do awk -v tag=$$(basename $$list .list) '\
+  { sub(/#.*/, "") } NF == 0 { next } \
+  (NF == 5 || (NF == 6 && $$6 == "known")) && $$2 ~ /^[0-9]+$$/ && $$3 ~ /^[0-9]+$$/ && \
+  $$4 ~ /^[0-9]+$$/ && $$5 ~ /^[0-9]+$$/ && $$1 ~ /^[A-Za-z0-9_]+$$/ \
+  { print tag "_" NR ":" $$1 ":" $$2 "_" $$3 ":" $$4 ":" $$5 ":" (NF == 6); next } \
+  { print tag "_" NR ":BAD" }' $$list; done)
+COV_RESULTS := $(foreach s,$(COV_SPECS),$(COV)/runs/$(call spec,$(s),1).result)
+COV_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
+
+$(COV)/tb_%/Vtb_top: $(RTL_LIST) $(TB_LIST) $(SOURCES) dv/coverage/coverage.vlt
+	@mkdir -p $(@D)
+	@echo "building coverage testbench $*"
+	@verilator --binary --timing --assert -Wno-fatal -j $(VERILATOR_JOBS) --top-module tb_top $(COV_FLAGS) \
+	  -Irtl/include -f $(RTL_LIST) $(TB_FILES) -CFLAGS -O2 \
+	  +define+RSD_NUM_BANKS=$(call banks,$*) +define+RSD_QUEUE_DEPTH=$(call depth,$*) \
+	  --Mdir $(@D) > $(@D)/build.log 2>&1 \
+	  || { tail -60 $(@D)/build.log; echo "ERROR: coverage testbench $* failed to build, see $(@D)/build.log" >&2; exit 1; }
+
+# A run counts only when it passes and leaves its data file.
+define cov_rule
+$(COV)/runs/$(call spec,$(1),1).result: $(COV)/tb_$(call spec,$(1),3)/Vtb_top FORCE
+	@mkdir -p $$(@D)
+	@log=$$(@:.result=.log); data=$$(@:.result=.dat); rm -f $$$$data; \
+	label="$(call spec,$(1),1) $(call spec,$(1),2) $(call spec,$(1),3) seed $(call spec,$(1),4)"; \
+	rc=0; timeout $(COV_TIMEOUT) $$< +TEST=$(call spec,$(1),2) +SEED=$(call spec,$(1),4) \
+	  +WATCHDOG=$(call spec,$(1),5) +verilator+coverage+file+$$$$data > $$$$log 2>&1 || rc=$$$$?; \
+	if [ $$$$rc -eq 0 ] && grep -qE 'TEST PASSED $(call spec,$(1),2)([[:space:]]|$$$$)' $$$$log; then \
+	  if [ -s $$$$data ]; then status=pass; else status=fail; label="$$$$label (no coverage data)"; fi; \
+	else \
+	  status=$(if $(filter 1,$(call spec,$(1),6)),known,fail); \
+	  [ $$$$rc -ne 124 ] || label="$$$$label (wall-clock time-out)"; \
+	fi; \
+	echo "$$$$status $$$$label" > $$@
+endef
+
+define cov_bad_line_rule
+$(COV)/runs/$(call spec,$(1),1).result: FORCE
+	@mkdir -p $$(@D)
+	@echo "fail line $(call spec,$(1),1) of a test list does not parse" > $$@
+endef
+
+$(foreach s,$(filter-out %:BAD,$(COV_SPECS)),$(eval $(call cov_rule,$(s))))
+$(foreach s,$(filter %:BAD,$(COV_SPECS)),$(eval $(call cov_bad_line_rule,$(s))))
+
+coverage: $(COV_RESULTS)
+	@test -n "$(strip $(COV_RESULTS))" || { echo "ERROR: no test to run for coverage" >&2; exit 1; }
+	@cat $(COV_RESULTS) > $(COV)/runs.txt
+	@awk '$$1 == "pass" { print FILENAME }' $(COV_RESULTS) | sed 's/\.result$$/.dat/' > $(COV)/merged.list
+	@test -s $(COV)/merged.list || { echo "ERROR: no run passed, nothing to merge" >&2; exit 1; }
+	@rm -rf $(COV)/annotated $(COV)/merged.dat
+	@verilator_coverage --write $(COV)/merged.dat $$(cat $(COV)/merged.list)
+	@verilator_coverage --annotate $(COV)/annotated --annotate-all --annotate-min 1 $(COV)/merged.dat \
+	  > $(COV)/annotate.log
+	@status=0; python3 dv/coverage/report.py --data $(COV)/merged.dat --rtl-list $(RTL_LIST) \
+	  --exclusions dv/coverage/exclusions.txt --plan doc/test_plan.rst \
+	  --details $(COV)/uncovered.txt | tee $(COV)/report.txt || status=1; \
+	awk '{ print toupper($$1) "  " substr($$0, index($$0, " ") + 1) } \
+	  $$1 == "pass" { passed++ } $$1 == "fail" { failed++ } $$1 == "known" { known++ } \
+	  END { line = sprintf("coverage runs: %d passed, %d failed", passed, failed); \
+	    if (known) line = line sprintf(", %d known failures left out", known); print line; exit (failed > 0) }' \
+	  $(COV)/runs.txt || status=1; \
+	exit $$status
 
 # SYNTHESIS AND LAYOUT
 # make synth times the full-size design. make pnr lays out 16 banks and depth 8.

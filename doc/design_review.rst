@@ -6,8 +6,8 @@ at ordinary operation, at limits, errors and mode changes, and at the budgets. E
 is listed below with the fix now in the architecture. A second reading of the fixed plan found four more
 cases, listed last.
 
-Each case names the test or run that covers it. A test marked planned has not yet been run against the
-RTL, and its result will replace the mark.
+Each case names the tests or runs that cover it. The results of the last run are in the README, and a
+case whose covering test is not written yet says so.
 
 Severity is high when the case corrupts data, hangs the channel, breaks a DRAM timing or misses a stated
 target, and medium when it costs performance or needs an unusual sequence to show.
@@ -32,7 +32,7 @@ Ordinary operation
      - high
      - The RMW read takes the place of its write in the order and copies that write's WAW bits, so it
        waits only for writes older than its own.
-     - o1 (planned)
+     - case_model_o1 (top level), o1 of the rsd_rq unit bench, rsd_order and rsd_pipe models
    * - O2
      - A read is set to forward a whole column from a write entry, but a stream of position-0 reads holds
        the read-buffer write port. The write entry drains, is freed and is reused, and the late copy
@@ -41,14 +41,14 @@ Ordinary operation
      - Each write entry counts the copies it still owes and is not freed before the count is zero. A copy
        that loses its port for a set number of clocks gets its column position held free for one clock.
        A forwarded column counts as issued once copied.
-     - o2 (planned)
+     - o2 and case_model_o2, case_model_two_copies (top level), o2 of the rsd_rq unit bench
    * - O3
      - A write that merges into a younger entry brings columns that the entry had no hazard bits for. The
        merged write then drains ahead of an older read of those columns, and an older write later
        overwrites it.
      - high
      - A merge ORs the hazard bits of the new chunk into the target entry.
-     - o3 (planned)
+     - o3 and case_model_o3 (top level), o3 of the rsd_rq unit bench
    * - O4
      - An urgent entry needs another row of an open bank. Stage 2 offers a row-hit column and the PRE of
        that bank in the same clock, and stage 3 issues both, which breaks tRTP or tWR. A forced refresh or
@@ -56,14 +56,14 @@ Ordinary operation
      - high
      - Stage 3 drops a column pick whose bank is the target of the row command of the same clock, and no
        column command shares a clock with PREA, REFab, MRS, SRE or SRX.
-     - rsd_sched unit bench and the timing-legality proof (planned)
+     - rsd_sched unit bench, the bank monitor bound into every top-level test, and the device model
    * - O5
      - The only chunk of an ID sends its last beat in the clock that the next chunk of that ID is linked
        behind it. The entry is freed before its successor pointer is read, and the ID hangs.
      - medium
      - A bypass makes the new chunk the head directly. An assertion checks that every non-empty ID list
        has exactly one head.
-     - o5 (planned)
+     - o5 and case_model_o5 (top level), o5_bypass of the rsd_axi unit bench, axi_rob proof
 
 Limits, errors and mode changes
 -------------------------------
@@ -84,7 +84,7 @@ Limits, errors and mode changes
      - high
      - Mode decisions count only issuable writes, and a write that waits for its fill is not issuable.
        RMW reads go first among reads.
-     - partial (planned)
+     - partial, case_rmw_reserve_chain and case_partial_vs_read (top level)
    * - L2
      - A reset arrives two clocks after a REFab or just after a WR. Software restarts initialization and
        the table's PREA lands inside tRFCab or tWR. A reset during self-refresh sends PREA to a device
@@ -93,21 +93,21 @@ Limits, errors and mode changes
      - The default table starts with a wait that covers tRFCab and write recovery, and every bank's
        refresh debt starts at the forced level. A reset during self-refresh needs a DRAM reset from the
        PHY, and the memory image is lost.
-     - reset_mid (planned)
+     - reset_mid, reset_full, reset_sr and case_reset_full (top level)
    * - L3
      - An idle PC pulls every bank in to a debt of -8. Self-refresh entry then issues PREA and REFab and
        every debt reaches -9.
      - medium
      - Pull-in stops at -7, REFab is issued only while every bank is above -8, no pull-in runs while a
        REFab is pending, and self-refresh entry pays only positive debt.
-     - refresh_limits (planned)
+     - case_refresh_idle and refresh_hot (top level), with the device model's debt check
    * - L4
      - At the 4x rate a tick forces refresh, and the PHY then holds three 1 us updates with one-clock gaps.
        The scheduler cannot issue in a one-clock gap, so the debt reaches 9.
      - medium
      - rsd_init lets every forced refresh go out before it acks an update, and the stated ack bound grows
        to cover it (96 clocks).
-     - update_hot (planned)
+     - update_phy and case_update_back_to_back (top level)
 
 Budgets
 -------
@@ -129,14 +129,14 @@ Budgets
      - None for the port, which the requirements fix. The target stays, the shortfall is measured and
        listed as a known issue. The DRAM side is sized for 0.6 ACT per clock per PC, with tFAW of six
        clocks or less and REFpb counted on the row slot.
-     - gather (planned)
+     - not run: the gather test is not written yet
    * - B2
      - Rounding tCCDL of 2.5 ns up to two clocks lets a bank group take a column only every other clock,
        and the mixed case lands near 77% against 80%.
      - high
      - rsd_bank keeps its timers in 1.25 ns slots, and the scheduler keeps a bank group in the same slot
        from clock to clock.
-     - mixed (planned)
+     - ccdl_stream of the rsd_bank unit bench, the stream test of the rsd_sched unit bench, and mixed
    * - B3
      - At the 4x rate, with 64 urgent entries on one bank and all-bank refresh, the service time of an
        entry is about 1,200 clocks against the 2,048 left after turning urgent at half the cap.
@@ -144,20 +144,20 @@ Budgets
      - The wait is measured from queue acceptance to the last column command. The specification derives
        the worst-case service time S, and an entry turns urgent at the cap minus S. The bound is proven at
        small size and checked in every simulation.
-     - age-bound proof and the age check of every top-level test (planned)
+     - case_age_cap_starve and case_urgent_partial, and the age-cap error checked by every case; the age-bound proof is not built yet
    * - B4
      - Masking this clock's stage-3 grants out of stage 2 puts pairing, a 48-way timer mux and the
        oldest-ready tree in one clock, about 3.2 ns against 2.5 ns.
      - medium
      - Grants are registered. Stage 2 offers two candidates per bank group, and stage 3 skips one that
        matches a recent grant.
-     - make synth at full size (planned)
+     - not run: make synth has not completed at full size
    * - B5
      - At depth 8 each column-group RAM holds 2,048 bits and would stay as flops, 32,768 of them in all,
        and the reduced-size layout would carry none of the macros of the full design.
      - medium
      - The RAM wrapper maps the data buffers onto fakeregfile macros at every depth.
-     - make pnr at 16 banks and depth 8 (planned)
+     - elab-macros-16_8 of make elab maps the buffers onto macros at depth 8; make pnr not run
 
 Second reading
 --------------
@@ -177,26 +177,28 @@ Second reading
      - high
      - rsd_rmw always serves the oldest write with unfilled partial columns and never a younger one first.
        The reserve is never below one entry.
-     - rmw_reserve (planned)
+     - case_rmw_reserve_chain and case_model_rmw_order (top level), oldest_first of the rsd_rmw bench, rmw_order proof
    * - R2
      - Back-to-back PHY updates each wait for forced refreshes before the ack, which can exceed the 96-clock
        ack bound, while acking without them lets the debt pass its limit.
      - medium
-     - Forced refreshes still go out before every ack, so the debt limit holds across any run of updates.
-       The ack bound is derived in the specification from the worst case of forced refresh, read latency
-       and pipeline, and an assertion checks it.
-     - update_back_to_back (planned)
+     - Forced refreshes still go out before every ack, so the debt limit holds across any run of updates,
+       and refresh stops in the clocks before the ack. The specification states the ack bound as 96 clocks
+       plus 140 clocks (tRFCab) for each REFab needed before the ack, at most 516 clocks, and the PHY model
+       checks it.
+     - case_update_back_to_back and update_phy (top level)
    * - R3
      - A column granted at the end of one clock is still pending in rsd_rq in the next clock and in stage 1
        in the clock after. With only last clock's grant fed back, stage 3 can pick the same WR again and
        issue it twice.
      - high
-     - Stage 3 skips any candidate that matches a grant of either of the two previous clocks.
-     - rsd_sched unit bench (planned)
+     - Stage 3 skips any candidate that matches the grant on the port or a grant of the two clocks before.
+     - case_model_stale (top level), rsd_sched unit bench, rsd_pipe model
    * - R4
      - A partial write turns urgent and forces write mode, but its RMW read can issue only in read mode, so
        the PC stalls until some read turns urgent.
      - high
-     - A write that waits for its fill is not issuable and cannot force write mode. Its urgency passes to
-       its RMW read, which goes first among reads and can turn the PC back to read mode.
-     - urgent_partial (planned)
+     - None beyond L1. A write that waits for its fill is not issuable and does not count for write mode,
+       and RMW reads go first among reads, so the RMW read issues in read mode. The directed case shows the
+       write completing within the age cap, so the design was left as it is.
+     - case_urgent_partial (top level)

@@ -137,10 +137,10 @@ PHY contract
   constant latency L after the command. L is chosen by the PHY between 4 and 24 clocks and may change only while
   an update is acknowledged. Read data arrives only for issued reads, in command order.
 - The ack bound below assumes every bank below the forced refresh level at the request. When a bank is at the
-  forced level or above, each REFab that is needed before the ack adds tRFCab (140 clocks), so the bound is
-  96 clocks plus 140 clocks for each REFab beyond the first. Back-to-back updates at the 4x rate can leave
-  every bank two ticks above the forced level, which needs three REFabs, so the ack comes within 376 clocks
-  in every case.
+  forced level or above, each REFab that is needed before the ack can wait tRFCab (140 clocks) for the REFab
+  before it, which may be the last REFab of the initialization table, so the bound is 96 clocks plus 140
+  clocks for each REFab. Back-to-back updates at the 4x rate can leave every bank two ticks above the forced
+  level, which needs three REFabs, so the ack comes within 516 clocks in every case.
 - The PHY raises phy_init_complete once after reset and keeps it set. No command is issued before it is set.
 - PHY-initiated update. The PHY raises phy_update_req and holds it. The controller stops issuing new commands,
   lets every forced refresh go out until no bank is at the forced level, waits until no read data and no

@@ -90,6 +90,7 @@ module rsd_csr #(
   localparam integer COUNT_W = 32;
   localparam integer TABLE_ADDR_W = 5;
   localparam integer TIMING_IDX_W = 5;
+  localparam [TIMING_IDX_W-1:0] REFI_INDEX = 5'd19;
   localparam integer NUM_COL_PORTS = RSD_NUM_PC * RSD_NUM_SLOTS;
   localparam integer WR_HIGH_RESET = QUEUE_DEPTH * 3 / 4;
   localparam integer WR_LOW_RESET = QUEUE_DEPTH / 4;
@@ -276,13 +277,17 @@ module rsd_csr #(
   assign s_apb_pready  = ready_q;
   assign s_apb_pslverr = access && ready_q && error;
 
+  // The write data and strobes are arguments, not module signals read inside the function, so a
+  // continuous assignment that calls it is sensitive to them.
   function automatic [RSD_APB_DATA_W-1:0] merge;
     input [RSD_APB_DATA_W-1:0] old_value;
+    input [RSD_APB_DATA_W-1:0] new_value;
+    input [RSD_APB_DATA_W/8-1:0] strobe;
     begin
-      merge[7:0]   = s_apb_pstrb[0] ? s_apb_pwdata[7:0] : old_value[7:0];
-      merge[15:8]  = s_apb_pstrb[1] ? s_apb_pwdata[15:8] : old_value[15:8];
-      merge[23:16] = s_apb_pstrb[2] ? s_apb_pwdata[23:16] : old_value[23:16];
-      merge[31:24] = s_apb_pstrb[3] ? s_apb_pwdata[31:24] : old_value[31:24];
+      merge[7:0]   = strobe[0] ? new_value[7:0] : old_value[7:0];
+      merge[15:8]  = strobe[1] ? new_value[15:8] : old_value[15:8];
+      merge[23:16] = strobe[2] ? new_value[23:16] : old_value[23:16];
+      merge[31:24] = strobe[3] ? new_value[31:24] : old_value[31:24];
     end
   endfunction
 
@@ -305,7 +310,7 @@ module rsd_csr #(
   reg [TABLE_ADDR_W:0] table_len_q;
   wire [RSD_APB_DATA_W-1:0] ctrl_value = {27'd0, 1'b0, policy_q, sr_req_q, init_start_q};
   // Byte strobes merge the write into the register's present value.
-  wire [RSD_APB_DATA_W-1:0] write_value = merge(s_apb_prdata);
+  wire [RSD_APB_DATA_W-1:0] write_value = merge(s_apb_prdata, s_apb_pwdata, s_apb_pstrb);
   wire counter_clear = write && offset == RSD_REG_CTRL && write_value[RSD_CTRL_COUNTER_CLEAR];
 
   // Errors of this clock, in the order of the error register
@@ -360,7 +365,14 @@ module rsd_csr #(
           RSD_REG_IDLE_CLOSE: idle_close_q <= write_value[RSD_TIMER_W-1:0];
           RSD_REG_INIT_LEN: table_len_q <= write_value[TABLE_ADDR_W:0];
           default: begin
-            if (in_timing) timing_q[timing_index] <= write_value[RSD_REFI_W-1:0];
+            // tREFI is the only timing wider than the bank timers.
+            if (in_timing && timing_index == REFI_INDEX) begin
+              timing_q[timing_index] <= write_value[RSD_REFI_W-1:0];
+            end else if (in_timing) begin
+              timing_q[timing_index] <= {
+                {(RSD_REFI_W - RSD_TIMER_W) {1'b0}}, write_value[RSD_TIMER_W-1:0]
+              };
+            end
             if (in_mask) mask_q[mask_index] <= write_value[ROW_W-1:0];
           end
         endcase

@@ -38,7 +38,7 @@ module rsd_phy_model #(
   localparam integer NUM_COL_PORTS = RSD_NUM_PC * RSD_NUM_SLOTS;  // index PC*2+SLOT
   localparam integer UPDATE_HOLD_MAX = RSD_UPDATE_HOLD_MAX_PS / RSD_CLOCK_PS;  // clocks
   localparam integer REFAB_CLOCKS = RSD_TRFCAB_PS / RSD_CLOCK_PS;
-  localparam integer UPDATE_ACK_LIMIT = RSD_UPDATE_ACK_MAX + REFAB_CLOCKS;  // two REFab first
+  localparam integer UPDATE_ACK_LIMIT = RSD_UPDATE_ACK_MAX + 3 * REFAB_CLOCKS;  // three REFab first
   localparam integer READY_CLOCKS = 2;  // phy_init_complete to READY without the register block
 
   typedef logic [RSD_COL_DATA_W-1:0] column_t;
@@ -321,16 +321,15 @@ module rsd_phy_model #(
   endfunction
 
   // UPDATE HANDSHAKES
-  // The ack is due within the specification's 96 clocks, plus tRFCab for each REFab beyond the
-  // first that goes out before it. The request and ack are sampled like every other port, so the
-  // clock of the request drop may still show the ack set, and the clock after it must not.
+  // The ack is due within the specification's 96 clocks, plus tRFCab for each REFab that goes out
+  // before it, because each can wait for the REFab before it (the first one for the last REFab of
+  // the initialization table). The request and ack are sampled like every other port, so the clock
+  // of the request drop may still show the ack set, and the clock after it must not.
   function automatic int update_ack_bound();
     int refabs = 0;
     foreach (update_refabs[pc]) if (update_refabs[pc] > refabs) refabs = update_refabs[pc];
-    if (refabs <= 1) return RSD_UPDATE_ACK_MAX;
-    if (RSD_UPDATE_ACK_MAX + (refabs - 1) * REFAB_CLOCKS > UPDATE_ACK_LIMIT)
-      return UPDATE_ACK_LIMIT;
-    return RSD_UPDATE_ACK_MAX + (refabs - 1) * REFAB_CLOCKS;
+    if (RSD_UPDATE_ACK_MAX + refabs * REFAB_CLOCKS > UPDATE_ACK_LIMIT) return UPDATE_ACK_LIMIT;
+    return RSD_UPDATE_ACK_MAX + refabs * REFAB_CLOCKS;
   endfunction
 
   function automatic void update_checks();

@@ -84,7 +84,7 @@ module rsd_ctrl_tests #(
   localparam int TMRD_PS = 15000;
   localparam int ACK_BOUND = 96;  // clocks, no bank at the forced level
   localparam int REFAB_CLOCKS = 140;  // tRFCab
-  localparam int ACK_BOUND_MAX = 236;
+  localparam int ACK_BOUND_MAX = 516;
   localparam int UPDATE_HOLD_MAX = 400;  // 1 us
   localparam int DEFAULT_WAIT = 150;
   localparam int DEBT_LIMIT = 8;
@@ -292,7 +292,8 @@ module rsd_ctrl_tests #(
 
   function automatic int current_ack_bound();
     int refabs = (update_refabs[0] > update_refabs[1]) ? update_refabs[0] : update_refabs[1];
-    int bound = ACK_BOUND + ((refabs > 1) ? (refabs - 1) * REFAB_CLOCKS : 0);
+    // Each REFab before the ack can wait tRFCab for the one before it, the first for the table's last.
+    int bound = ACK_BOUND + refabs * REFAB_CLOCKS;
     return (bound > ACK_BOUND_MAX) ? ACK_BOUND_MAX : bound;
   endfunction
 

@@ -77,7 +77,7 @@ make lint elab test formal mutants-ci
 | streaming reads, 16 IDs, 128 B, refresh below 85 C | 90% of 51.2 GB/s | 86.6% | test (stream) |
 | mixed traffic, data-bus use | 80% | 65.7% | test (mixed) |
 | gather, random 32 B reads | 30% of peak | not measured | none yet |
-| PHY update ack, back-to-back at 4x | 376 clocks | 278 clocks | test (case_update_back_to_back) |
+| PHY update ack with forced refresh pending | 96 clocks plus 140 per REFab, at most 516 | see known issues | test (update_phy, case_update_back_to_back) |
 | clock on ASAP7 | 400 MHz | not measured | synth |
 
 ## Known issues
