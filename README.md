@@ -75,25 +75,37 @@ make lint elab test formal mutants-ci
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | streaming reads, 16 IDs, 128 B, refresh below 85 C | 90% of 51.2 GB/s | 86.6% | test (stream) |
-| mixed traffic, data-bus use | 80% | 65.7% | test (mixed) |
+| mixed traffic, data-bus use | 80% | 65.9% | test (mixed) |
 | gather, random 32 B reads | 30% of peak | not measured | none yet |
 | PHY update ack with forced refresh pending | 96 clocks plus 140 per REFab, at most 516 | see known issues | test (update_phy, case_update_back_to_back) |
 | clock on ASAP7 | 400 MHz | not measured | synth |
 
 ## Known issues
 
-- Streaming reaches 86.6% against the 90% target, and mixed traffic 65.7% against 80%.
+Tests marked known in the test lists run in every CI run, and their failure does not fail it.
+
+- stream (48 banks, depth 32) measures 86.6% of peak against the 90% target.
+- mixed (48 banks, depth 32) measures 65.9% data-bus use against the 80% target.
 - The gather use case has no test yet, so its figure and the DRAM-side ACT rate are not measured. One AR per
   clock caps gather at 25% of peak, below the 30% target.
+- registers and init_table fail: after the first register write of a test, later APB writes to the same
+  register block read back unchanged in the top-level testbench, while a small bench of rsd_csr alone takes
+  every write. The cause is not found yet.
+- counters fails: ROW_HITS counts clocks with at least one row-hit column command, and FORWARDS counts read
+  chunks served by forwarding, while the register description counts columns.
+- update_phy and refresh_forced_hit fail at 48 banks and depth 32 on the age-cap error bit. Request ages keep
+  counting while a PHY update holds the channel, which the specification excludes from the wait, and a
+  forced refresh that breaks a row-hit stream pushes a waiting request past the cap.
 - make synth has not completed at full size, so no timing figure or cell count exists yet, and make pnr has
   not been run.
-- The configuration sweep covers 16 and 48 banks at depth 8 and 32 only. 32 banks and depth 16 are linted but
-  not simulated at the top level.
-- coverage is not in CI. Its flow exists, and the 90% line and branch target has not been shown.
-- ROW_HITS counts clocks with at least one row-hit column command, not commands.
-- FORWARDS counts read chunks served by forwarding, not columns.
+- The top-level tests run at 16 banks with depth 8 and at 48 banks with depth 32. 32 banks and depth 16 are
+  linted and elaborated but not simulated at the top level.
+- coverage is not in CI. Its flow exists (make coverage), and a partial run on an earlier state measured
+  93.7% of lines and 86.5% of branches, below the 90% branch target.
 - The mutant m017 is waived (see dv/mutants/mutants.tsv), and only the shares of rsd_axi, rsd_rq,
   rsd_bank and rsd_rmw are drawn. The shares of rsd_sched, rsd_ref, rsd_init and rsd_csr are not drawn yet.
 - The formal proofs of rsd_bank use a small timing set, and the reorder-list proof is bounded at depth 8.
   The age-bound proof of the queues and scheduler is not built.
+- A testbench build at 48 banks and depth 32 takes about 25 minutes, because Verilator puts the test tasks
+  into one very large function, so make test takes far longer than ten minutes.
 - A wait entry of N clocks in the initialization table holds the sequence for N + 1 clocks.
