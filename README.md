@@ -49,10 +49,10 @@ the test plan.
 
 ## Using it
 
-The test command, which CI runs through .ci/run:
+The test command, which CI runs through .ci/run one target after another:
 
 ```
-make lint elab test formal mutants-ci
+make lint && make elab && make test && make formal && make mutants-ci
 ```
 
 | target | what it does |
