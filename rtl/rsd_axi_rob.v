@@ -123,7 +123,6 @@ module rsd_axi_rob #(
   wire [NUM_ENTRIES-1:0] pick_onehot;
   wire [1:0] pick_slot;
   integer entry;
-  integer entry_2;
 
   assign complete = {err_busy_q, rq_rd_done};
   assign ready = head_q & complete;
@@ -175,13 +174,13 @@ module rsd_axi_rob #(
       rr_mask_q <= {NUM_ENTRIES{1'b0}};
       err_busy_q <= {NUM_ERR_SLOTS{1'b0}};
       tail_valid_q <= {NUM_IDS{1'b0}};
-      for (entry_2 = 0; entry_2 < NUM_ENTRIES; entry_2 = entry_2 + 1) begin
-        succ_q[entry_2] <= {INDEX_W{1'b0}};
-        entry_id_q[entry_2] <= {AXI_ID_W{1'b0}};
-        entry_beats_m1_q[entry_2] <= {RSD_AXI_LEN_W{1'b0}};
+      for (entry = 0; entry < NUM_ENTRIES; entry = entry + 1) begin
+        succ_q[entry] <= {INDEX_W{1'b0}};
+        entry_id_q[entry] <= {AXI_ID_W{1'b0}};
+        entry_beats_m1_q[entry] <= {RSD_AXI_LEN_W{1'b0}};
       end
-      for (entry_2 = 0; entry_2 < NUM_IDS; entry_2 = entry_2 + 1) begin
-        tail_q[entry_2] <= {INDEX_W{1'b0}};
+      for (entry = 0; entry < NUM_IDS; entry = entry + 1) begin
+        tail_q[entry] <= {INDEX_W{1'b0}};
       end
     end else begin
       // error slot taken at acceptance, returned at pick
@@ -192,7 +191,7 @@ module rsd_axi_rob #(
         err_busy_q[pick_slot] <= 1'b0;
       end
 
-      // release the picked entry_2
+      // release the picked entry
       if (pick_valid) begin
         rr_mask_q <= ~(pick_onehot | (pick_onehot - 1'b1));
         head_q[pick_index] <= 1'b0;

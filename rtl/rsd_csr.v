@@ -184,9 +184,7 @@ module rsd_csr #(
   output wire [RSD_APB_DATA_W-1:0] csr_table_wdata;
 
   integer index;
-  integer index_2;
   integer pc;
-  integer pc_2;
   integer port;
 
   // TIMING RESET VALUES
@@ -420,27 +418,27 @@ module rsd_csr #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (index_2 = 0; index_2 < RSD_NUM_PC * RSD_NUM_COUNTERS; index_2 = index_2 + 1) begin
-        counter_q[index_2] <= {COUNT_W{1'b0}};
+      for (index = 0; index < RSD_NUM_PC * RSD_NUM_COUNTERS; index = index + 1) begin
+        counter_q[index] <= {COUNT_W{1'b0}};
       end
     end else if (counter_clear) begin
-      for (index_2 = 0; index_2 < RSD_NUM_PC * RSD_NUM_COUNTERS; index_2 = index_2 + 1) begin
-        counter_q[index_2] <= {COUNT_W{1'b0}};
+      for (index = 0; index < RSD_NUM_PC * RSD_NUM_COUNTERS; index = index + 1) begin
+        counter_q[index] <= {COUNT_W{1'b0}};
       end
     end else begin
-      for (pc_2 = 0; pc_2 < RSD_NUM_PC; pc_2 = pc_2 + 1) begin
-        for (index_2 = 0; index_2 < RSD_NUM_COUNTERS; index_2 = index_2 + 1) begin
-          if (index_2 == RSD_CNT_READS) begin
-            counter_q[pc_2*RSD_NUM_COUNTERS+index_2] <= counter_q[pc_2*RSD_NUM_COUNTERS+index_2] +
-                {{(COUNT_W - 2) {1'b0}}, reads[pc_2]};
-          end else if (index_2 == RSD_CNT_WRITES) begin
-            counter_q[pc_2*RSD_NUM_COUNTERS+index_2] <= counter_q[pc_2*RSD_NUM_COUNTERS+index_2] +
-                {{(COUNT_W - 2) {1'b0}}, writes[pc_2]};
-          end else if (index_2 == RSD_CNT_BUSY_SLOTS) begin
-            counter_q[pc_2*RSD_NUM_COUNTERS+index_2] <= counter_q[pc_2*RSD_NUM_COUNTERS+index_2] +
-                {{(COUNT_W - 2) {1'b0}}, busy_slots[pc_2]};
-          end else if (count_event[pc_2][index_2]) begin
-            counter_q[pc_2*RSD_NUM_COUNTERS+index_2] <= counter_q[pc_2*RSD_NUM_COUNTERS+index_2] + 1'b1;
+      for (pc = 0; pc < RSD_NUM_PC; pc = pc + 1) begin
+        for (index = 0; index < RSD_NUM_COUNTERS; index = index + 1) begin
+          if (index == RSD_CNT_READS) begin
+            counter_q[pc*RSD_NUM_COUNTERS+index] <= counter_q[pc*RSD_NUM_COUNTERS+index] +
+                {{(COUNT_W - 2) {1'b0}}, reads[pc]};
+          end else if (index == RSD_CNT_WRITES) begin
+            counter_q[pc*RSD_NUM_COUNTERS+index] <= counter_q[pc*RSD_NUM_COUNTERS+index] +
+                {{(COUNT_W - 2) {1'b0}}, writes[pc]};
+          end else if (index == RSD_CNT_BUSY_SLOTS) begin
+            counter_q[pc*RSD_NUM_COUNTERS+index] <= counter_q[pc*RSD_NUM_COUNTERS+index] +
+                {{(COUNT_W - 2) {1'b0}}, busy_slots[pc]};
+          end else if (count_event[pc][index]) begin
+            counter_q[pc*RSD_NUM_COUNTERS+index] <= counter_q[pc*RSD_NUM_COUNTERS+index] + 1'b1;
           end
         end
       end

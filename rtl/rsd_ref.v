@@ -105,12 +105,6 @@ module rsd_ref #(
   output wire ref_debt_err;
 
   integer bank;
-  integer bank_2;
-  integer bank_3;
-  integer bank_4;
-  integer bank_5;
-  integer bank_6;
-  integer bank_7;
   integer entry;
 
   // TEMPERATURE RATE
@@ -212,28 +206,28 @@ module rsd_ref #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (bank_2 = 0; bank_2 < NUM_BANKS; bank_2 = bank_2 + 1) begin
-        debt_q[bank_2] <= DEBT_FORCED;
+      for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+        debt_q[bank] <= DEBT_FORCED;
       end
     end else if (ack_srx) begin
-      for (bank_2 = 0; bank_2 < NUM_BANKS; bank_2 = bank_2 + 1) begin
-        debt_q[bank_2] <= {RSD_DEBT_W{1'b0}};
+      for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+        debt_q[bank] <= {RSD_DEBT_W{1'b0}};
       end
     end else begin
-      for (bank_2 = 0; bank_2 < NUM_BANKS; bank_2 = bank_2 + 1) begin
-        debt_q[bank_2] <= debt_q[bank_2]
+      for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+        debt_q[bank] <= debt_q[bank]
             + {{(RSD_DEBT_W-1){1'b0}}, tick_counts}
             - {{(RSD_DEBT_W-1){1'b0}}, ack_refab}
             - {{(RSD_DEBT_W-1){1'b0}},
-               ack_refpb && sc_ref_bank == bank_2[RSD_BANK_W-1:0]};
+               ack_refpb && sc_ref_bank == bank[RSD_BANK_W-1:0]};
       end
     end
   end
 
   always @(*) begin
     debt_err_next = 1'b0;
-    for (bank_3 = 0; bank_3 < NUM_BANKS; bank_3 = bank_3 + 1) begin
-      if (debt_q[bank_3] > DEBT_MAX || debt_q[bank_3] < DEBT_MIN) debt_err_next = 1'b1;
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      if (debt_q[bank] > DEBT_MAX || debt_q[bank] < DEBT_MIN) debt_err_next = 1'b1;
     end
   end
 
@@ -256,8 +250,8 @@ module rsd_ref #(
 
   always @(*) begin
     forced_count = {(BANK_IDX_W + 1) {1'b0}};
-    for (bank_4 = 0; bank_4 < NUM_BANKS; bank_4 = bank_4 + 1) begin
-      forced_count = forced_count + {{BANK_IDX_W{1'b0}}, forced_q[bank_4]};
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      forced_count = forced_count + {{BANK_IDX_W{1'b0}}, forced_q[bank]};
     end
   end
 
@@ -270,12 +264,12 @@ module rsd_ref #(
       floor_q <= {NUM_BANKS{1'b0}};
       more_than_half_q <= 1'b0;
     end else begin
-      for (bank_5 = 0; bank_5 < NUM_BANKS; bank_5 = bank_5 + 1) begin
-        forced_q[bank_5] <= debt_q[bank_5] >= DEBT_FORCED;
-        high_q[bank_5]   <= debt_q[bank_5] >= DEBT_HIGH;
-        owed_q[bank_5]   <= debt_q[bank_5] >= DEBT_OWED;
-        pull_q[bank_5]   <= debt_q[bank_5] >= DEBT_PULL_MIN && !busy_q[bank_5];
-        floor_q[bank_5]  <= debt_q[bank_5] <= DEBT_MIN;
+      for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+        forced_q[bank] <= debt_q[bank] >= DEBT_FORCED;
+        high_q[bank]   <= debt_q[bank] >= DEBT_HIGH;
+        owed_q[bank]   <= debt_q[bank] >= DEBT_OWED;
+        pull_q[bank]   <= debt_q[bank] >= DEBT_PULL_MIN && !busy_q[bank];
+        floor_q[bank]  <= debt_q[bank] <= DEBT_MIN;
       end
       more_than_half_q <= forced_count > HALF_BANKS;
     end
@@ -341,8 +335,8 @@ module rsd_ref #(
 
   always @(*) begin
     owed_count = {(BANK_IDX_W + 1) {1'b0}};
-    for (bank_6 = 0; bank_6 < NUM_BANKS; bank_6 = bank_6 + 1) begin
-      owed_count = owed_count + {{BANK_IDX_W{1'b0}}, owed_q[bank_6]};
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      owed_count = owed_count + {{BANK_IDX_W{1'b0}}, owed_q[bank]};
     end
   end
 
@@ -366,10 +360,10 @@ module rsd_ref #(
   always @(*) begin
     pick_found = 1'b0;
     pick_bank  = {RSD_BANK_W{1'b0}};
-    for (bank_7 = NUM_BANKS - 1; bank_7 >= 0; bank_7 = bank_7 - 1) begin
-      if (pick_mask[bank_7]) begin
+    for (bank = NUM_BANKS - 1; bank >= 0; bank = bank - 1) begin
+      if (pick_mask[bank]) begin
         pick_found = 1'b1;
-        pick_bank  = bank_7[RSD_BANK_W-1:0];
+        pick_bank  = bank[RSD_BANK_W-1:0];
       end
     end
   end

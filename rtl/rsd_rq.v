@@ -184,13 +184,8 @@ module rsd_rq #(
   localparam integer LANES = 2;  // lane 0 AXI reads, lane 1 RMW reads
 
   integer slot;
-  integer slot_2;
   integer entry;
-  integer entry_2;
-  integer entry_3;
-  integer entry_4;
   integer position;
-  integer position_2;
 
   // COLUMN EVENTS ON THE PORT
   reg [QUEUE_DEPTH*COLS-1:0] rd_issue;
@@ -358,16 +353,16 @@ module rsd_rq #(
   always @(*) begin
     rd_returned = {QUEUE_DEPTH * COLS{1'b0}};
     rd_copied   = {QUEUE_DEPTH * COLS{1'b0}};
-    for (entry_2 = 0; entry_2 < QUEUE_DEPTH; entry_2 = entry_2 + 1) begin
-      for (position_2 = 0; position_2 < COLS; position_2 = position_2 + 1) begin
-        for (slot_2 = 0; slot_2 < SLOTS; slot_2 = slot_2 + 1) begin
-          if (ret_valid[slot_2] && (ret_entry[slot_2*ENTRY_W+:ENTRY_W] == entry_2[ENTRY_W-1:0]) &&
-              (ret_pos[slot_2*RSD_POS_W+:RSD_POS_W] == position_2[RSD_POS_W-1:0])) begin
-            rd_returned[entry_2*COLS+position_2] = 1'b1;
+    for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
+      for (position = 0; position < COLS; position = position + 1) begin
+        for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+          if (ret_valid[slot] && (ret_entry[slot*ENTRY_W+:ENTRY_W] == entry[ENTRY_W-1:0]) &&
+              (ret_pos[slot*RSD_POS_W+:RSD_POS_W] == position[RSD_POS_W-1:0])) begin
+            rd_returned[entry*COLS+position] = 1'b1;
           end
         end
-        if (copy_done[position_2] && (copy_entry[position_2*ENTRY_W+:ENTRY_W] == entry_2[ENTRY_W-1:0])) begin
-          rd_copied[entry_2*COLS+position_2] = 1'b1;
+        if (copy_done[position] && (copy_entry[position*ENTRY_W+:ENTRY_W] == entry[ENTRY_W-1:0])) begin
+          rd_copied[entry*COLS+position] = 1'b1;
         end
       end
     end
@@ -634,9 +629,9 @@ module rsd_rq #(
   wire wr_age_err;
 
   always @(*) begin
-    for (entry_3 = 0; entry_3 < QUEUE_DEPTH; entry_3 = entry_3 + 1) begin
-      rd_active[entry_3] = |rd_pend[entry_3*COLS+:COLS];
-      wr_active[entry_3] = |wr_pend[entry_3*COLS+:COLS];
+    for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
+      rd_active[entry] = |rd_pend[entry*COLS+:COLS];
+      wr_active[entry] = |wr_pend[entry*COLS+:COLS];
     end
   end
 
@@ -688,18 +683,18 @@ module rsd_rq #(
   reg [QUEUE_DEPTH-1:0] rmw_done_out;
 
   always @(*) begin
-    for (entry_4 = 0; entry_4 < QUEUE_DEPTH; entry_4 = entry_4 + 1) begin
-      rd_pend_out[entry_4*COLS+:COLS] = {COLS{rd_valid[entry_4]}} & rd_pend[entry_4*COLS+:COLS] &
-          ~rd_forward[entry_4*COLS+:COLS];
-      rd_issue_out[entry_4*COLS+:COLS] = rd_pend_out[entry_4*COLS+:COLS] & ~rd_blocked[entry_4*COLS+:COLS] &
-          {COLS{rd_settled[entry_4]}};
-      wr_pend_out[entry_4*COLS+:COLS] = {COLS{wr_valid[entry_4]}} & wr_pend[entry_4*COLS+:COLS];
-      wr_issue_out[entry_4*COLS+:COLS] = wr_pend_out[entry_4*COLS+:COLS] & wr_whole[entry_4*COLS+:COLS] &
-          ~wr_blocked[entry_4*COLS+:COLS] & {COLS{wr_settled[entry_4]}};
-      rd_done_out[entry_4] = rd_valid[entry_4] && !rd_rmw[entry_4] &&
-          (rd_done[entry_4*COLS+:COLS] == rd_mask[entry_4*COLS+:COLS]);
-      rmw_done_out[entry_4] = rd_valid[entry_4] && rd_rmw[entry_4] &&
-          (rd_done[entry_4*COLS+:COLS] == rd_mask[entry_4*COLS+:COLS]);
+    for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
+      rd_pend_out[entry*COLS+:COLS] = {COLS{rd_valid[entry]}} & rd_pend[entry*COLS+:COLS] &
+          ~rd_forward[entry*COLS+:COLS];
+      rd_issue_out[entry*COLS+:COLS] = rd_pend_out[entry*COLS+:COLS] & ~rd_blocked[entry*COLS+:COLS] &
+          {COLS{rd_settled[entry]}};
+      wr_pend_out[entry*COLS+:COLS] = {COLS{wr_valid[entry]}} & wr_pend[entry*COLS+:COLS];
+      wr_issue_out[entry*COLS+:COLS] = wr_pend_out[entry*COLS+:COLS] & wr_whole[entry*COLS+:COLS] &
+          ~wr_blocked[entry*COLS+:COLS] & {COLS{wr_settled[entry]}};
+      rd_done_out[entry] = rd_valid[entry] && !rd_rmw[entry] &&
+          (rd_done[entry*COLS+:COLS] == rd_mask[entry*COLS+:COLS]);
+      rmw_done_out[entry] = rd_valid[entry] && rd_rmw[entry] &&
+          (rd_done[entry*COLS+:COLS] == rd_mask[entry*COLS+:COLS]);
     end
   end
 

@@ -45,7 +45,6 @@ module rsd_rq_age #(
   reg [QUEUE_DEPTH*LANES-1:0] alloc_lane;  // [entry*LANES+lane]
   integer lane;
   integer entry;
-  integer entry_2;
 
   always @(*) begin
     alloc_onehot = {QUEUE_DEPTH{1'b0}};
@@ -120,16 +119,16 @@ module rsd_rq_age #(
       over_cap_q <= {QUEUE_DEPTH{1'b0}};
       age_err_q <= 1'b0;
     end else begin
-      for (entry_2 = 0; entry_2 < QUEUE_DEPTH; entry_2 = entry_2 + 1) begin
-        if (alloc_onehot[entry_2]) begin
-          age_q[entry_2*RSD_AGE_W+:RSD_AGE_W] <= {RSD_AGE_W{1'b0}};
-        end else if (valid[entry_2] && (age_q[entry_2*RSD_AGE_W+:RSD_AGE_W] != age_max)) begin
-          age_q[entry_2*RSD_AGE_W+:RSD_AGE_W] <= age_q[entry_2*RSD_AGE_W+:RSD_AGE_W] + 1'b1;
+      for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
+        if (alloc_onehot[entry]) begin
+          age_q[entry*RSD_AGE_W+:RSD_AGE_W] <= {RSD_AGE_W{1'b0}};
+        end else if (valid[entry] && (age_q[entry*RSD_AGE_W+:RSD_AGE_W] != age_max)) begin
+          age_q[entry*RSD_AGE_W+:RSD_AGE_W] <= age_q[entry*RSD_AGE_W+:RSD_AGE_W] + 1'b1;
         end
-        urgent_q[entry_2] <= valid[entry_2] && !free[entry_2] && !alloc_onehot[entry_2] &&
-            (age_q[entry_2*RSD_AGE_W+:RSD_AGE_W] >= cfg_urgent_age);
-        over_cap_q[entry_2] <= valid[entry_2] && active[entry_2] && !alloc_onehot[entry_2] &&
-            (age_q[entry_2*RSD_AGE_W+:RSD_AGE_W] >= cfg_age_cap);
+        urgent_q[entry] <= valid[entry] && !free[entry] && !alloc_onehot[entry] &&
+            (age_q[entry*RSD_AGE_W+:RSD_AGE_W] >= cfg_urgent_age);
+        over_cap_q[entry] <= valid[entry] && active[entry] && !alloc_onehot[entry] &&
+            (age_q[entry*RSD_AGE_W+:RSD_AGE_W] >= cfg_age_cap);
       end
       age_err_q <= |over_cap_q;
     end

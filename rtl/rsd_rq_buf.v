@@ -101,7 +101,7 @@ module rsd_rq_buf #(
   output wire [SLOTS*DATA_W-1:0] rq_wdata;
   output wire wdata_owed;
 
-  integer slot_2;
+  integer slot;
 
   // RMW FILL STAGE
   reg fill_valid_q;
@@ -212,8 +212,6 @@ module rsd_rq_buf #(
       end
 
       // DRAM DATA FOR THIS POSITION
-      integer slot;
-
       always @(*) begin
         ret_here   = 1'b0;
         ret_addr   = {ENTRY_W{1'b0}};
@@ -289,8 +287,8 @@ module rsd_rq_buf #(
   reg [SLOTS*DATA_W-1:0] wdata_out;
 
   always @(*) begin
-    for (slot_2 = 0; slot_2 < SLOTS; slot_2 = slot_2 + 1) begin
-      wdata_out[slot_2*DATA_W+:DATA_W] = wbuf_data[wdata_s2_pos_q[slot_2*RSD_POS_W+:RSD_POS_W]*DATA_W+:DATA_W];
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      wdata_out[slot*DATA_W+:DATA_W] = wbuf_data[wdata_s2_pos_q[slot*RSD_POS_W+:RSD_POS_W]*DATA_W+:DATA_W];
     end
   end
 

@@ -112,16 +112,9 @@ module rsd_rq_hazard #(
   output wire [QUEUE_DEPTH-1:0] tail_clear;
 
   integer entry;
-  integer entry_2;
-  integer entry_3;
   integer other;
-  integer other_2;
-  integer other_3;
   integer column;
-  integer column_2;
-  integer column_3;
   integer lane;
-  integer lane_2;
 
   // BLOCKED-BY BIT REGISTERS
   // Layout [(entry*COLS+column)*QUEUE_DEPTH+older entry].
@@ -291,40 +284,40 @@ module rsd_rq_hazard #(
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      for (column_2 = 0; column_2 < COLS; column_2 = column_2 + 1) begin
-        lane_forward[lane*COLS+column_2] = 1'b0;
-        lane_src[(lane*COLS+column_2)*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
-        for (entry_2 = 0; entry_2 < QUEUE_DEPTH; entry_2 = entry_2 + 1) begin
-          lane_cand_s2[lane*VEC_W+column_2*QUEUE_DEPTH+entry_2] = lane_s2_cand_q[lane*VEC_W+column_2*QUEUE_DEPTH+entry_2] &&
-              !wr_clear[entry_2*COLS+column_2];
+      for (column = 0; column < COLS; column = column + 1) begin
+        lane_forward[lane*COLS+column] = 1'b0;
+        lane_src[(lane*COLS+column)*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
+        for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
+          lane_cand_s2[lane*VEC_W+column*QUEUE_DEPTH+entry] = lane_s2_cand_q[lane*VEC_W+column*QUEUE_DEPTH+entry] &&
+              !wr_clear[entry*COLS+column];
         end
-        for (entry_2 = 0; entry_2 < QUEUE_DEPTH; entry_2 = entry_2 + 1) begin
-          lane_youngest[lane*VEC_W+column_2*QUEUE_DEPTH+entry_2] = lane_cand_s2[lane*VEC_W+column_2*QUEUE_DEPTH+entry_2];
-          for (other_2 = 0; other_2 < QUEUE_DEPTH; other_2 = other_2 + 1) begin
-            if ((other_2 != entry_2) && lane_cand_s2[lane*VEC_W+column_2*QUEUE_DEPTH+other_2] &&
-                !wr_older[entry_2*QUEUE_DEPTH+other_2]) begin
-              lane_youngest[lane*VEC_W+column_2*QUEUE_DEPTH+entry_2] = 1'b0;
+        for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
+          lane_youngest[lane*VEC_W+column*QUEUE_DEPTH+entry] = lane_cand_s2[lane*VEC_W+column*QUEUE_DEPTH+entry];
+          for (other = 0; other < QUEUE_DEPTH; other = other + 1) begin
+            if ((other != entry) && lane_cand_s2[lane*VEC_W+column*QUEUE_DEPTH+other] &&
+                !wr_older[entry*QUEUE_DEPTH+other]) begin
+              lane_youngest[lane*VEC_W+column*QUEUE_DEPTH+entry] = 1'b0;
             end
           end
-          if (lane_youngest[lane*VEC_W+column_2*QUEUE_DEPTH+entry_2]) begin
-            lane_forward[lane*COLS+column_2] = lane_forward[lane*COLS+column_2] | wr_whole[entry_2*COLS+column_2];
-            lane_src[(lane*COLS+column_2)*ENTRY_W+:ENTRY_W] = lane_src[(lane*COLS+column_2)*ENTRY_W+:ENTRY_W] |
-                entry_2[ENTRY_W-1:0];
+          if (lane_youngest[lane*VEC_W+column*QUEUE_DEPTH+entry]) begin
+            lane_forward[lane*COLS+column] = lane_forward[lane*COLS+column] | wr_whole[entry*COLS+column];
+            lane_src[(lane*COLS+column)*ENTRY_W+:ENTRY_W] = lane_src[(lane*COLS+column)*ENTRY_W+:ENTRY_W] |
+                entry[ENTRY_W-1:0];
           end
         end
-        for (entry_2 = 0; entry_2 < QUEUE_DEPTH; entry_2 = entry_2 + 1) begin
-          lane_raw[lane*VEC_W+column_2*QUEUE_DEPTH+entry_2] = lane_cand_s2[lane*VEC_W+column_2*QUEUE_DEPTH+entry_2] &&
-              !lane_forward[lane*COLS+column_2];
+        for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
+          lane_raw[lane*VEC_W+column*QUEUE_DEPTH+entry] = lane_cand_s2[lane*VEC_W+column*QUEUE_DEPTH+entry] &&
+              !lane_forward[lane*COLS+column];
         end
       end
     end
 
-    for (column_2 = 0; column_2 < COLS; column_2 = column_2 + 1) begin
-      for (entry_2 = 0; entry_2 < QUEUE_DEPTH; entry_2 = entry_2 + 1) begin
-        war_s2[column_2*QUEUE_DEPTH+entry_2] = write_s2_war_q[column_2*QUEUE_DEPTH+entry_2] &&
-            !rd_clear[entry_2*COLS+column_2];
-        waw_s2[column_2*QUEUE_DEPTH+entry_2] = write_s2_waw_q[column_2*QUEUE_DEPTH+entry_2] &&
-            !wr_clear[entry_2*COLS+column];
+    for (column = 0; column < COLS; column = column + 1) begin
+      for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
+        war_s2[column*QUEUE_DEPTH+entry] = write_s2_war_q[column*QUEUE_DEPTH+entry] &&
+            !rd_clear[entry*COLS+column];
+        waw_s2[column*QUEUE_DEPTH+entry] = write_s2_waw_q[column*QUEUE_DEPTH+entry] &&
+            !wr_clear[entry*COLS+column];
       end
     end
   end
@@ -342,24 +335,24 @@ module rsd_rq_hazard #(
   reg [VEC_W*QUEUE_DEPTH-1:0] waw_d;
 
   always @(*) begin
-    for (entry_3 = 0; entry_3 < QUEUE_DEPTH; entry_3 = entry_3 + 1) begin
-      for (column_3 = 0; column_3 < COLS; column_3 = column_3 + 1) begin
-        for (other_3 = 0; other_3 < QUEUE_DEPTH; other_3 = other_3 + 1) begin
-          raw_d[(entry_3*COLS+column_3)*QUEUE_DEPTH+other_3] = raw_q[(entry_3*COLS+column_3)*QUEUE_DEPTH+other_3] && !wr_clear[other_3*COLS+column_3];
-          for (lane_2 = 0; lane_2 < LANES; lane_2 = lane_2 + 1) begin
-            if (lane_s2_valid_q[lane_2] && (lane_s2_entry_q[lane_2*ENTRY_W+:ENTRY_W] == entry_3[ENTRY_W-1:0])) begin
-              raw_d[(entry_3*COLS+column_3)*QUEUE_DEPTH+other_3] = lane_raw[lane_2*VEC_W+column_3*QUEUE_DEPTH+other_3];
+    for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
+      for (column = 0; column < COLS; column = column + 1) begin
+        for (other = 0; other < QUEUE_DEPTH; other = other + 1) begin
+          raw_d[(entry*COLS+column)*QUEUE_DEPTH+other] = raw_q[(entry*COLS+column)*QUEUE_DEPTH+other] && !wr_clear[other*COLS+column];
+          for (lane = 0; lane < LANES; lane = lane + 1) begin
+            if (lane_s2_valid_q[lane] && (lane_s2_entry_q[lane*ENTRY_W+:ENTRY_W] == entry[ENTRY_W-1:0])) begin
+              raw_d[(entry*COLS+column)*QUEUE_DEPTH+other] = lane_raw[lane*VEC_W+column*QUEUE_DEPTH+other];
             end
           end
-          war_d[(entry_3*COLS+column_3)*QUEUE_DEPTH+other_3] = war_q[(entry_3*COLS+column_3)*QUEUE_DEPTH+other_3] && !rd_clear[other_3*COLS+column_3];
-          waw_d[(entry_3*COLS+column_3)*QUEUE_DEPTH+other_3] = waw_q[(entry_3*COLS+column_3)*QUEUE_DEPTH+other_3] && !wr_clear[other_3*COLS+column_3];
-          if (write_s2_valid_q && (write_s2_entry_q == entry_3[ENTRY_W-1:0])) begin
+          war_d[(entry*COLS+column)*QUEUE_DEPTH+other] = war_q[(entry*COLS+column)*QUEUE_DEPTH+other] && !rd_clear[other*COLS+column];
+          waw_d[(entry*COLS+column)*QUEUE_DEPTH+other] = waw_q[(entry*COLS+column)*QUEUE_DEPTH+other] && !wr_clear[other*COLS+column];
+          if (write_s2_valid_q && (write_s2_entry_q == entry[ENTRY_W-1:0])) begin
             if (write_s2_merge_q) begin
-              war_d[(entry_3*COLS+column_3)*QUEUE_DEPTH+other_3] = war_d[(entry_3*COLS+column_3)*QUEUE_DEPTH+other_3] || war_s2[column_3*QUEUE_DEPTH+other_3];
-              waw_d[(entry_3*COLS+column_3)*QUEUE_DEPTH+other_3] = waw_d[(entry_3*COLS+column_3)*QUEUE_DEPTH+other_3] || waw_s2[column_3*QUEUE_DEPTH+other_3];
+              war_d[(entry*COLS+column)*QUEUE_DEPTH+other] = war_d[(entry*COLS+column)*QUEUE_DEPTH+other] || war_s2[column*QUEUE_DEPTH+other];
+              waw_d[(entry*COLS+column)*QUEUE_DEPTH+other] = waw_d[(entry*COLS+column)*QUEUE_DEPTH+other] || waw_s2[column*QUEUE_DEPTH+other];
             end else begin
-              war_d[(entry_3*COLS+column_3)*QUEUE_DEPTH+other_3] = war_s2[column_3*QUEUE_DEPTH+other_3];
-              waw_d[(entry_3*COLS+column_3)*QUEUE_DEPTH+other_3] = waw_s2[column_3*QUEUE_DEPTH+other_3];
+              war_d[(entry*COLS+column)*QUEUE_DEPTH+other] = war_s2[column*QUEUE_DEPTH+other];
+              waw_d[(entry*COLS+column)*QUEUE_DEPTH+other] = waw_s2[column*QUEUE_DEPTH+other];
             end
           end
         end

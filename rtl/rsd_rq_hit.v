@@ -70,7 +70,6 @@ module rsd_rq_hit #(
   // ALLOCATION LOOKUP
   reg [LANES-1:0] lookup_hit;
   integer lane;
-  integer lane_2;
   integer bank;
 
   always @(*) begin
@@ -105,9 +104,9 @@ module rsd_rq_hit #(
           hit_d[entry] = 1'b0;
         end
       end
-      for (lane_2 = 0; lane_2 < LANES; lane_2 = lane_2 + 1) begin
-        if (alloc_valid[lane_2] && (alloc_entry[lane_2*ENTRY_W+:ENTRY_W] == entry[ENTRY_W-1:0])) begin
-          hit_d[entry] = lookup_hit[lane_2];
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        if (alloc_valid[lane] && (alloc_entry[lane*ENTRY_W+:ENTRY_W] == entry[ENTRY_W-1:0])) begin
+          hit_d[entry] = lookup_hit[lane];
         end
       end
     end

@@ -109,7 +109,6 @@ module rsd_rq_rdent #(
   reg [QUEUE_DEPTH-1:0] free_vector;
 
   integer entry;
-  integer entry_2;
   integer lane;
   integer column;
 
@@ -135,42 +134,42 @@ module rsd_rq_rdent #(
       src_q <= {QUEUE_DEPTH * COLS * ENTRY_W{1'b0}};
       done_q <= {QUEUE_DEPTH * COLS{1'b0}};
     end else begin
-      for (entry_2 = 0; entry_2 < QUEUE_DEPTH; entry_2 = entry_2 + 1) begin
-        if (rd_take && (rd_entry == entry_2[ENTRY_W-1:0])) begin
-          valid_q[entry_2] <= 1'b1;
-          rmw_q[entry_2] <= 1'b0;
-          bank_q[entry_2*RSD_BANK_W+:RSD_BANK_W] <= axi_rd_bank;
-          row_q[entry_2*ROW_W+:ROW_W] <= axi_rd_row;
-          chunk_q[entry_2*RSD_CHUNK_W+:RSD_CHUNK_W] <= axi_rd_chunk;
-          mask_q[entry_2*COLS+:COLS] <= axi_rd_mask;
-          pend_q[entry_2*COLS+:COLS] <= axi_rd_mask;
-          forward_q[entry_2*COLS+:COLS] <= {COLS{1'b0}};
-          done_q[entry_2*COLS+:COLS] <= {COLS{1'b0}};
-        end else if (rmw_take && (rmw_rentry == entry_2[ENTRY_W-1:0])) begin
-          valid_q[entry_2] <= 1'b1;
-          rmw_q[entry_2] <= 1'b1;
-          bank_q[entry_2*RSD_BANK_W+:RSD_BANK_W] <= rmw_bank;
-          row_q[entry_2*ROW_W+:ROW_W] <= rmw_row;
-          chunk_q[entry_2*RSD_CHUNK_W+:RSD_CHUNK_W] <= rmw_chunk;
-          mask_q[entry_2*COLS+:COLS] <= rmw_mask;
-          pend_q[entry_2*COLS+:COLS] <= rmw_mask;
-          forward_q[entry_2*COLS+:COLS] <= {COLS{1'b0}};
-          done_q[entry_2*COLS+:COLS] <= {COLS{1'b0}};
+      for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
+        if (rd_take && (rd_entry == entry[ENTRY_W-1:0])) begin
+          valid_q[entry] <= 1'b1;
+          rmw_q[entry] <= 1'b0;
+          bank_q[entry*RSD_BANK_W+:RSD_BANK_W] <= axi_rd_bank;
+          row_q[entry*ROW_W+:ROW_W] <= axi_rd_row;
+          chunk_q[entry*RSD_CHUNK_W+:RSD_CHUNK_W] <= axi_rd_chunk;
+          mask_q[entry*COLS+:COLS] <= axi_rd_mask;
+          pend_q[entry*COLS+:COLS] <= axi_rd_mask;
+          forward_q[entry*COLS+:COLS] <= {COLS{1'b0}};
+          done_q[entry*COLS+:COLS] <= {COLS{1'b0}};
+        end else if (rmw_take && (rmw_rentry == entry[ENTRY_W-1:0])) begin
+          valid_q[entry] <= 1'b1;
+          rmw_q[entry] <= 1'b1;
+          bank_q[entry*RSD_BANK_W+:RSD_BANK_W] <= rmw_bank;
+          row_q[entry*ROW_W+:ROW_W] <= rmw_row;
+          chunk_q[entry*RSD_CHUNK_W+:RSD_CHUNK_W] <= rmw_chunk;
+          mask_q[entry*COLS+:COLS] <= rmw_mask;
+          pend_q[entry*COLS+:COLS] <= rmw_mask;
+          forward_q[entry*COLS+:COLS] <= {COLS{1'b0}};
+          done_q[entry*COLS+:COLS] <= {COLS{1'b0}};
         end else begin
-          if (free_vector[entry_2]) begin
-            valid_q[entry_2] <= 1'b0;
-            rmw_q[entry_2]   <= 1'b0;
+          if (free_vector[entry]) begin
+            valid_q[entry] <= 1'b0;
+            rmw_q[entry]   <= 1'b0;
           end
-          pend_q[entry_2*COLS+:COLS] <= pend_q[entry_2*COLS+:COLS] & ~issue[entry_2*COLS+:COLS] &
-              ~copied[entry_2*COLS+:COLS];
-          done_q[entry_2*COLS+:COLS] <= done_q[entry_2*COLS+:COLS] | returned[entry_2*COLS+:COLS] |
-              copied[entry_2*COLS+:COLS];
-          forward_q[entry_2*COLS+:COLS] <= forward_q[entry_2*COLS+:COLS] & ~copied[entry_2*COLS+:COLS];
+          pend_q[entry*COLS+:COLS] <= pend_q[entry*COLS+:COLS] & ~issue[entry*COLS+:COLS] &
+              ~copied[entry*COLS+:COLS];
+          done_q[entry*COLS+:COLS] <= done_q[entry*COLS+:COLS] | returned[entry*COLS+:COLS] |
+              copied[entry*COLS+:COLS];
+          forward_q[entry*COLS+:COLS] <= forward_q[entry*COLS+:COLS] & ~copied[entry*COLS+:COLS];
           for (lane = 0; lane < LANES; lane = lane + 1) begin
-            if (decide_valid[lane] && (decide_entry[lane*ENTRY_W+:ENTRY_W] == entry_2[ENTRY_W-1:0])) begin
-              forward_q[entry_2*COLS+:COLS] <= decide_forward[lane*COLS+:COLS];
+            if (decide_valid[lane] && (decide_entry[lane*ENTRY_W+:ENTRY_W] == entry[ENTRY_W-1:0])) begin
+              forward_q[entry*COLS+:COLS] <= decide_forward[lane*COLS+:COLS];
               for (column = 0; column < COLS; column = column + 1) begin
-                src_q[(entry_2*COLS+column)*ENTRY_W+:ENTRY_W] <=
+                src_q[(entry*COLS+column)*ENTRY_W+:ENTRY_W] <=
                     decide_src[(lane*COLS+column)*ENTRY_W+:ENTRY_W];
               end
             end

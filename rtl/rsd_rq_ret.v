@@ -68,7 +68,6 @@ module rsd_rq_ret #(
   reg [PTR_W-1:0] read_ptr_q;
   reg [PTR_W:0] count_q;
   integer index;
-  integer index_2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,9 +100,9 @@ module rsd_rq_ret #(
 
   always @(*) begin
     head_pair = {PAIR_W{1'b0}};
-    for (index_2 = 0; index_2 < FIFO_DEPTH; index_2 = index_2 + 1) begin
-      if (read_ptr_q == index_2[PTR_W-1:0]) begin
-        head_pair = pairs_q[index_2*PAIR_W+:PAIR_W];
+    for (index = 0; index < FIFO_DEPTH; index = index + 1) begin
+      if (read_ptr_q == index[PTR_W-1:0]) begin
+        head_pair = pairs_q[index*PAIR_W+:PAIR_W];
       end
     end
   end

@@ -108,9 +108,6 @@ module rsd_rq_wrent #(
   reg [QUEUE_DEPTH-1:0] merge_vector;
   reg [ENTRY_W-1:0] merge_index;
   integer entry;
-  integer entry_2;
-  integer entry_3;
-  integer entry_4;
 
   always @(*) begin
     merge_vector = {QUEUE_DEPTH{1'b0}};
@@ -137,21 +134,21 @@ module rsd_rq_wrent #(
   integer event_index;
 
   always @(*) begin
-    for (entry_2 = 0; entry_2 < QUEUE_DEPTH; entry_2 = entry_2 + 1) begin
+    for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
       owed_up   = {OWED_W{1'b0}};
       owed_down = {OWED_W{1'b0}};
       for (event_index = 0; event_index < LANES * COLS; event_index = event_index + 1) begin
         if (owed_inc_valid[event_index] &&
-            (owed_inc_src[event_index*ENTRY_W+:ENTRY_W] == entry_2[ENTRY_W-1:0])) begin
+            (owed_inc_src[event_index*ENTRY_W+:ENTRY_W] == entry[ENTRY_W-1:0])) begin
           owed_up = owed_up + 1'b1;
         end
       end
       for (event_index = 0; event_index < COLS; event_index = event_index + 1) begin
-        if (owed_dec_valid[event_index] && (owed_dec_src[event_index*ENTRY_W+:ENTRY_W] == entry_2[ENTRY_W-1:0])) begin
+        if (owed_dec_valid[event_index] && (owed_dec_src[event_index*ENTRY_W+:ENTRY_W] == entry[ENTRY_W-1:0])) begin
           owed_down = owed_down + 1'b1;
         end
       end
-      owed_d[entry_2*OWED_W+:OWED_W] = owed_q[entry_2*OWED_W+:OWED_W] + owed_up - owed_down;
+      owed_d[entry*OWED_W+:OWED_W] = owed_q[entry*OWED_W+:OWED_W] + owed_up - owed_down;
     end
   end
 
@@ -161,9 +158,9 @@ module rsd_rq_wrent #(
   reg [QUEUE_DEPTH-1:0] free_vector;
 
   always @(*) begin
-    for (entry_3 = 0; entry_3 < QUEUE_DEPTH; entry_3 = entry_3 + 1) begin
-      free_vector[entry_3] = valid_q[entry_3] && !(|pend_q[entry_3*COLS+:COLS]) &&
-          (owed_q[entry_3*OWED_W+:OWED_W] == {OWED_W{1'b0}}) && settled[entry_3];
+    for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
+      free_vector[entry] = valid_q[entry] && !(|pend_q[entry*COLS+:COLS]) &&
+          (owed_q[entry*OWED_W+:OWED_W] == {OWED_W{1'b0}}) && settled[entry];
     end
   end
 
@@ -182,49 +179,49 @@ module rsd_rq_wrent #(
       issued_q <= {QUEUE_DEPTH{1'b0}};
       owed_q <= {QUEUE_DEPTH * OWED_W{1'b0}};
     end else begin
-      for (entry_4 = 0; entry_4 < QUEUE_DEPTH; entry_4 = entry_4 + 1) begin
-        owed_q[entry_4*OWED_W+:OWED_W] <= owed_d[entry_4*OWED_W+:OWED_W];
+      for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
+        owed_q[entry*OWED_W+:OWED_W] <= owed_d[entry*OWED_W+:OWED_W];
 
-        if (wr_take && (wr_entry == entry_4[ENTRY_W-1:0])) begin
-          valid_q[entry_4] <= 1'b1;
-          bank_q[entry_4*RSD_BANK_W+:RSD_BANK_W] <= axi_wr_bank;
-          row_q[entry_4*ROW_W+:ROW_W] <= axi_wr_row;
-          chunk_q[entry_4*RSD_CHUNK_W+:RSD_CHUNK_W] <= axi_wr_chunk;
-          pend_q[entry_4*COLS+:COLS] <= axi_wr_mask;
-          whole_q[entry_4*COLS+:COLS] <= axi_wr_whole & axi_wr_mask;
-          rmw_open_q[entry_4] <= 1'b0;
-          closed_q[entry_4] <= 1'b0;
-          tail_q[entry_4] <= 1'b1;
-          issued_q[entry_4] <= 1'b0;
+        if (wr_take && (wr_entry == entry[ENTRY_W-1:0])) begin
+          valid_q[entry] <= 1'b1;
+          bank_q[entry*RSD_BANK_W+:RSD_BANK_W] <= axi_wr_bank;
+          row_q[entry*ROW_W+:ROW_W] <= axi_wr_row;
+          chunk_q[entry*RSD_CHUNK_W+:RSD_CHUNK_W] <= axi_wr_chunk;
+          pend_q[entry*COLS+:COLS] <= axi_wr_mask;
+          whole_q[entry*COLS+:COLS] <= axi_wr_whole & axi_wr_mask;
+          rmw_open_q[entry] <= 1'b0;
+          closed_q[entry] <= 1'b0;
+          tail_q[entry] <= 1'b1;
+          issued_q[entry] <= 1'b0;
         end else begin
-          if (free_vector[entry_4]) begin
-            valid_q[entry_4] <= 1'b0;
+          if (free_vector[entry]) begin
+            valid_q[entry] <= 1'b0;
           end
 
-          // Merges and WRs never meet on one entry_4 in a clock.
-          if (merge && (merge_index == entry_4[ENTRY_W-1:0])) begin
-            pend_q[entry_4*COLS+:COLS] <= pend_q[entry_4*COLS+:COLS] | axi_wr_mask;
-            whole_q[entry_4*COLS+:COLS] <= whole_q[entry_4*COLS+:COLS] | (axi_wr_whole & axi_wr_mask);
+          // Merges and WRs never meet on one entry in a clock.
+          if (merge && (merge_index == entry[ENTRY_W-1:0])) begin
+            pend_q[entry*COLS+:COLS]  <= pend_q[entry*COLS+:COLS] | axi_wr_mask;
+            whole_q[entry*COLS+:COLS] <= whole_q[entry*COLS+:COLS] | (axi_wr_whole & axi_wr_mask);
           end else begin
-            pend_q[entry_4*COLS+:COLS] <= pend_q[entry_4*COLS+:COLS] & ~issue[entry_4*COLS+:COLS];
-            if (fill_valid && (fill_entry == entry_4[ENTRY_W-1:0])) begin
-              whole_q[entry_4*COLS+:COLS] <= whole_q[entry_4*COLS+:COLS] | fill_mask;
+            pend_q[entry*COLS+:COLS] <= pend_q[entry*COLS+:COLS] & ~issue[entry*COLS+:COLS];
+            if (fill_valid && (fill_entry == entry[ENTRY_W-1:0])) begin
+              whole_q[entry*COLS+:COLS] <= whole_q[entry*COLS+:COLS] | fill_mask;
             end
           end
 
-          if (|issue[entry_4*COLS+:COLS]) begin
-            issued_q[entry_4] <= 1'b1;
+          if (|issue[entry*COLS+:COLS]) begin
+            issued_q[entry] <= 1'b1;
           end
-          if (tail_clear[entry_4]) begin
-            tail_q[entry_4] <= 1'b0;
+          if (tail_clear[entry]) begin
+            tail_q[entry] <= 1'b0;
           end
-          if (close[entry_4]) begin
-            closed_q[entry_4] <= 1'b1;
+          if (close[entry]) begin
+            closed_q[entry] <= 1'b1;
           end
-          if (rmw_take && (rmw_wentry == entry_4[ENTRY_W-1:0])) begin
-            rmw_open_q[entry_4] <= 1'b1;
-          end else if (fill_valid && (fill_entry == entry_4[ENTRY_W-1:0])) begin
-            rmw_open_q[entry_4] <= 1'b0;
+          if (rmw_take && (rmw_wentry == entry[ENTRY_W-1:0])) begin
+            rmw_open_q[entry] <= 1'b1;
+          end else if (fill_valid && (fill_entry == entry[ENTRY_W-1:0])) begin
+            rmw_open_q[entry] <= 1'b0;
           end
         end
       end
