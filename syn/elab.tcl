@@ -22,5 +22,9 @@ if {[string trim $latches] ne ""} {
 }
 
 # LOOPS, UNDRIVEN AND MULTIPLY DRIVEN NETS
+# Every always block that runs a for loop over a module-level integer leaves a constant final value on
+# that integer, so blocks sharing one loop variable look like several drivers of it. Nothing reads
+# those integers, so unused wires are removed first, and a net that is read keeps every driver it has.
 yosys flatten
+yosys opt_clean -purge
 yosys check -assert
