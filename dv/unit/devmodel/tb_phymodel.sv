@@ -400,13 +400,13 @@ module tb_phymodel;
       begin
         while (!phy_update_req) @(posedge clk);
         row(1, RSD_CMD_REFAB, 0, 0, 0);
-        next_clock(RSD_UPDATE_ACK_MAX + 10);
+        next_clock(RSD_UPDATE_ACK_MAX + RSD_TRFCAB_PS / RSD_CLOCK_PS + 10);
         phy_update_ack <= 1;
         while (phy_update_req) @(posedge clk);
         phy_update_ack <= 0;
       end
     join
-    expect_errors_end("update ack after one REFab past 96 clocks");
+    expect_errors_end("update ack after one REFab past 96 clocks plus tRFCab");
     next_clock(RSD_TRFCAB_PS / RSD_CLOCK_PS + 1);
 
     u_phy.refresh_start();
