@@ -176,7 +176,8 @@ $(foreach s,$(filter %:BAD,$(TEST_SPECS)),$(eval $(call bad_line_rule,$(s))))
 $(BUILD)/tests/unit_%.result: FORCE
 	@mkdir -p $(@D)
 	@if $(MAKE) -C dv/unit/$* run > $(@:.result=.log) 2>&1; then \
-	  echo "pass unit $*" > $@; else echo "fail unit $*" > $@; fi
+	  echo "pass unit $*" > $@; else echo "fail unit $*" > $@; \
+	  echo "unit $* failed, last lines of $(@:.result=.log):"; tail -20 $(@:.result=.log); fi
 
 test: $(TEST_LISTS) $(UNIT_RESULTS) $(TEST_RESULTS)
 	@awk '{ print toupper($$1) "  " substr($$0, index($$0, " ") + 1) } \

@@ -78,7 +78,7 @@ n   Counter         Counts
 3   PRE             PRE and PREA commands
 4   REFPB           REFpb commands
 5   REFAB           REFab commands
-6   ROW_HITS        Clocks with a column command to a row opened for an earlier one
+6   ROW_HITS        Column commands to a row that served one since its ACT
 7   FORWARDS        Columns forwarded from a write entry to a read entry
 8   MERGES          Write chunks merged into an existing entry
 9   RMWS            Read-merge-write reads started

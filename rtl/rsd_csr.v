@@ -132,8 +132,8 @@ module rsd_csr #(
   input wire [RSD_NUM_PC*RSD_ROW_CMD_W-1:0] phy_row_cmd;
   input wire [NUM_COL_PORTS-1:0] phy_col_valid;
   input wire [NUM_COL_PORTS-1:0] phy_col_write;
-  input wire [RSD_NUM_PC-1:0] pc_stat_row_hit;
-  input wire [RSD_NUM_PC-1:0] pc_stat_forward;
+  input wire [RSD_NUM_PC*RSD_NUM_SLOTS-1:0] pc_stat_row_hit;
+  input wire [RSD_NUM_PC*2*RSD_CHUNK_COLS-1:0] pc_stat_forward;
   input wire [RSD_NUM_PC-1:0] pc_stat_merge;
   input wire [RSD_NUM_PC-1:0] pc_stat_rmw;
   input wire [RSD_NUM_PC-1:0] pc_stat_turnaround;
@@ -386,20 +386,28 @@ module rsd_csr #(
   reg [1:0] busy_slots[0:RSD_NUM_PC-1];
   reg [1:0] reads[0:RSD_NUM_PC-1];
   reg [1:0] writes[0:RSD_NUM_PC-1];
+  reg [1:0] row_hits[0:RSD_NUM_PC-1];
+  reg [3:0] forwards[0:RSD_NUM_PC-1];
 
   always @(*) begin
     for (pc = 0; pc < RSD_NUM_PC; pc = pc + 1) begin
       busy_slots[pc] = 2'd0;
       reads[pc] = 2'd0;
       writes[pc] = 2'd0;
+      row_hits[pc] = 2'd0;
+      forwards[pc] = 4'd0;
+      for (port = 0; port < RSD_NUM_SLOTS; port = port + 1) begin
+        row_hits[pc] = row_hits[pc] + {1'b0, pc_stat_row_hit[pc*RSD_NUM_SLOTS+port]};
+      end
+      for (port = 0; port < 2 * RSD_CHUNK_COLS; port = port + 1) begin
+        forwards[pc] = forwards[pc] + {3'd0, pc_stat_forward[pc*2*RSD_CHUNK_COLS+port]};
+      end
       for (port = pc * RSD_NUM_SLOTS; port < (pc + 1) * RSD_NUM_SLOTS; port = port + 1) begin
         busy_slots[pc] = busy_slots[pc] + {1'b0, phy_col_valid[port]};
         reads[pc] = reads[pc] + {1'b0, phy_col_valid[port] && !phy_col_write[port]};
         writes[pc] = writes[pc] + {1'b0, phy_col_valid[port] && phy_col_write[port]};
       end
       count_event[pc] = {RSD_NUM_COUNTERS{1'b0}};
-      count_event[pc][RSD_CNT_ROW_HIT] = pc_stat_row_hit[pc];
-      count_event[pc][RSD_CNT_FORWARD] = pc_stat_forward[pc];
       count_event[pc][RSD_CNT_MERGE] = pc_stat_merge[pc];
       count_event[pc][RSD_CNT_RMW] = pc_stat_rmw[pc];
       count_event[pc][RSD_CNT_TURNAROUND] = pc_stat_turnaround[pc];
@@ -434,6 +442,12 @@ module rsd_csr #(
           end else if (index == RSD_CNT_WRITES) begin
             counter_q[pc*RSD_NUM_COUNTERS+index] <= counter_q[pc*RSD_NUM_COUNTERS+index] +
                 {{(COUNT_W - 2) {1'b0}}, writes[pc]};
+          end else if (index == RSD_CNT_ROW_HIT) begin
+            counter_q[pc*RSD_NUM_COUNTERS+index] <= counter_q[pc*RSD_NUM_COUNTERS+index] +
+                {{(COUNT_W - 2) {1'b0}}, row_hits[pc]};
+          end else if (index == RSD_CNT_FORWARD) begin
+            counter_q[pc*RSD_NUM_COUNTERS+index] <= counter_q[pc*RSD_NUM_COUNTERS+index] +
+                {{(COUNT_W - 4) {1'b0}}, forwards[pc]};
           end else if (index == RSD_CNT_BUSY_SLOTS) begin
             counter_q[pc*RSD_NUM_COUNTERS+index] <= counter_q[pc*RSD_NUM_COUNTERS+index] +
                 {{(COUNT_W - 2) {1'b0}}, busy_slots[pc]};

@@ -297,8 +297,8 @@ module rsd_hbmc #(
   wire [RSD_NUM_PC-1:0] pc_in_sr;
   wire [RSD_NUM_PC*2-1:0] pc_rate;
   wire [RSD_NUM_PC-1:0] pc_debt_err;
-  wire [RSD_NUM_PC-1:0] pc_stat_row_hit;
-  wire [RSD_NUM_PC-1:0] pc_stat_forward;
+  wire [RSD_NUM_PC*RSD_NUM_SLOTS-1:0] pc_stat_row_hit;
+  wire [RSD_NUM_PC*2*RSD_CHUNK_COLS-1:0] pc_stat_forward;
   wire [RSD_NUM_PC-1:0] pc_stat_merge;
   wire [RSD_NUM_PC-1:0] pc_stat_rmw;
   wire [RSD_NUM_PC-1:0] pc_stat_turnaround;
@@ -584,8 +584,8 @@ module rsd_hbmc #(
           .pc_in_sr(pc_in_sr[pc]),
           .pc_rate(pc_rate[pc*2+:2]),
           .pc_debt_err(pc_debt_err[pc]),
-          .pc_stat_row_hit(pc_stat_row_hit[pc]),
-          .pc_stat_forward(pc_stat_forward[pc]),
+          .pc_stat_row_hit(pc_stat_row_hit[pc*RSD_NUM_SLOTS+:RSD_NUM_SLOTS]),
+          .pc_stat_forward(pc_stat_forward[pc*2*RSD_CHUNK_COLS+:2*RSD_CHUNK_COLS]),
           .pc_stat_merge(pc_stat_merge[pc]),
           .pc_stat_rmw(pc_stat_rmw[pc]),
           .pc_stat_turnaround(pc_stat_turnaround[pc])

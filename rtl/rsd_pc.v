@@ -211,8 +211,8 @@ module rsd_pc #(
   output wire pc_in_sr;
   output wire [1:0] pc_rate;
   output wire pc_debt_err;
-  output wire pc_stat_row_hit;
-  output wire pc_stat_forward;
+  output wire [RSD_NUM_SLOTS-1:0] pc_stat_row_hit;
+  output wire [2*RSD_CHUNK_COLS-1:0] pc_stat_forward;
   output wire pc_stat_merge;
   output wire pc_stat_rmw;
   output wire pc_stat_turnaround;
@@ -236,7 +236,7 @@ module rsd_pc #(
   wire [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rq_wr_older;
   wire [QUEUE_DEPTH-1:0] rq_wr_urgent;
   wire [RSD_CHUNK_COLS-1:0] rq_hold_pos;
-  wire rq_stat_forward;
+  wire [2*RSD_CHUNK_COLS-1:0] rq_stat_forward;
   wire rq_stat_merge;
 
   // READ-MERGE-WRITE
@@ -286,7 +286,7 @@ module rsd_pc #(
   wire [RSD_NUM_SLOTS*ENTRY_W-1:0] sc_col_entry;
   wire [RSD_NUM_SLOTS*RSD_POS_W-1:0] sc_col_pos;
   wire sc_stat_turnaround;
-  wire sc_stat_row_hit;
+  wire [RSD_NUM_SLOTS-1:0] sc_stat_row_hit;
   wire sc_ref_ack;
 
   // REFRESH

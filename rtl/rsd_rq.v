@@ -176,7 +176,7 @@ module rsd_rq #(
   // STATUS
   output wire rq_quiet;  // no write data owed and no read data outstanding
   output wire rq_age_err;  // an entry passed the age cap
-  output wire rq_stat_forward;
+  output wire [2*RSD_CHUNK_COLS-1:0] rq_stat_forward;
   output wire rq_stat_merge;
 
   localparam integer COLS = RSD_CHUNK_COLS;
@@ -717,7 +717,7 @@ module rsd_rq #(
   // STATUS
   assign rq_quiet = !wdata_owed && ret_empty && !(|sc_col_valid);
   assign rq_age_err = rd_age_err || wr_age_err;
-  assign rq_stat_forward = |owed_inc_valid;
+  assign rq_stat_forward = owed_inc_valid;
   assign rq_stat_merge = wr_merge;
 
 endmodule

@@ -149,7 +149,7 @@ module rsd_sched #(
   // STATUS
   output wire sc_write_mode;
   output wire sc_stat_turnaround;
-  output wire sc_stat_row_hit;
+  output wire [RSD_NUM_SLOTS-1:0] sc_stat_row_hit;
 
   // LOCAL SIZES
   localparam integer NUM_CODES = 1 << RSD_BANK_W;
@@ -682,7 +682,7 @@ module rsd_sched #(
   // A row hit is a column command to a row that already served one since its ACT.
   reg last_write_q;
   reg turnaround_q;
-  reg row_hit_q;
+  reg [RSD_NUM_SLOTS-1:0] row_hit_q;
   reg [NUM_CODES-1:0] row_used_q;
   wire [RSD_BANK_W-1:0] port_bank0;
   wire [RSD_BANK_W-1:0] port_bank1;
@@ -694,12 +694,13 @@ module rsd_sched #(
     if (!rst_n) begin
       last_write_q <= 1'b0;
       turnaround_q <= 1'b0;
-      row_hit_q    <= 1'b0;
+      row_hit_q    <= {RSD_NUM_SLOTS{1'b0}};
       row_used_q   <= {NUM_CODES{1'b0}};
     end else begin
       turnaround_q <= (|sc_col_valid) & (sc_col_write[0] != last_write_q);
-      row_hit_q <= (sc_col_valid[0] & row_used_q[port_bank0]) |
-          (sc_col_valid[1] & row_used_q[port_bank1]);
+      row_hit_q <= {
+        sc_col_valid[1] & row_used_q[port_bank1], sc_col_valid[0] & row_used_q[port_bank0]
+      };
       if (|sc_col_valid) begin
         last_write_q <= sc_col_write[0];
       end

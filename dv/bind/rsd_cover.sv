@@ -127,7 +127,7 @@ module rsd_rq_cover (
     input logic rq_rd_ready,
     input logic rq_wr_ready,
     input logic [3:0] rq_hold_pos,
-    input logic rq_stat_forward,
+    input logic [7:0] rq_stat_forward,
     input logic rq_stat_merge
 );
 
@@ -142,7 +142,7 @@ module rsd_rq_cover (
   end
 
   forward_copy :
-  cover property (@(posedge clk) disable iff (!rst_n) rq_stat_forward);
+  cover property (@(posedge clk) disable iff (!rst_n) |rq_stat_forward);
   write_merge :
   cover property (@(posedge clk) disable iff (!rst_n) rq_stat_merge);
   held_column_position :

@@ -93,7 +93,7 @@ module tb_rq;
   logic [SLOTS*DATA_W-1:0] phy_rdata;
   wire rq_quiet;
   wire rq_age_err;
-  wire rq_stat_forward;
+  wire [7:0] rq_stat_forward;
   wire rq_stat_merge;
 
   rsd_rq #(

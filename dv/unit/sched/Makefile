@@ -31,6 +31,7 @@ VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 build: $(foreach config,$(CONFIGS),$(BUILD)/$(config)/Vtb_sched)
 
 $(BUILD)/%/Vtb_sched: $(RTL) $(BENCH) $(CHECKER)
+	@mkdir -p $(@D)
 	verilator $(VFLAGS) $($*_PARAMS) --Mdir $(BUILD)/$* -o Vtb_sched $(RTL) $(CHECKER) $(BENCH)
 
 run: build

@@ -111,7 +111,7 @@ module tb_sched;
   logic [2*RSD_POS_W-1:0] sc_col_pos;
   logic sc_write_mode;
   logic sc_stat_turnaround;
-  logic sc_stat_row_hit;
+  logic [1:0] sc_stat_row_hit;
 
   assign cfg_row_policy = policy;
   assign cfg_wr_high = wr_high[ENTRY_W:0];
@@ -405,7 +405,7 @@ module tb_sched;
       // The statistics pulse of the last port clock before a reset is lost with it.
       if (turnarounds > expect_turnarounds || expect_turnarounds > turnarounds + 1)
         fail("turnaround count off before reset");
-      if (row_hits > expect_row_hits || expect_row_hits > row_hits + 1)
+      if (row_hits > expect_row_hits || expect_row_hits > row_hits + 2)
         fail("row hit count off before reset");
       expect_turnarounds = turnarounds;
       expect_row_hits = row_hits;
@@ -439,20 +439,20 @@ module tb_sched;
       end
       if (sc_col_valid == 2'b11) pair_clocks++;
       begin
-        bit hit;
+        int hit;
         hit = 0;
         for (int s = 0; s < 2; s++) begin
           if (sc_col_valid[s]) begin
-            if (row_used[sc_col_bank[s*RSD_BANK_W+:RSD_BANK_W]]) hit = 1;
+            if (row_used[sc_col_bank[s*RSD_BANK_W+:RSD_BANK_W]]) hit++;
           end
         end
         for (int s = 0; s < 2; s++) begin
           if (sc_col_valid[s]) row_used[sc_col_bank[s*RSD_BANK_W+:RSD_BANK_W]] = 1;
         end
-        if (hit) expect_row_hits++;
+        expect_row_hits += hit;
       end
       if (sc_stat_turnaround) turnarounds++;
-      if (sc_stat_row_hit) row_hits++;
+      row_hits += $countones(sc_stat_row_hit);
       hold_prev = rq_hold_pos;
 
       // Retire and allocate
