@@ -286,4 +286,98 @@ module bank_legal_harness #(
     end
   end
 
+  // TIMER INVARIANTS
+  // Every timer of rsd_bank holds at least the slots that the monitor still
+  // counts for each command that loads it, and the bank state matches the
+  // monitor. These let k-induction close at the real slot counts, where an
+  // induction depth past the longest limit would be far out of reach.
+  typedef logic [11:0] sum_t;
+
+  function automatic logic covers(input logic [8:0] count, input logic [AGE_W-1:0] age,
+                                  input sum_t need);
+    covers = sum_t'(count) + sum_t'(age) >= need;
+  endfunction
+
+  logic [NUM_BANKS-1:0] refpb_last_onehot0;
+  assign refpb_last_onehot0 = u_bank.refpb_last_q & (u_bank.refpb_last_q - 1'b1);
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      l_in_sr : assert (u_bank.in_sr_q == u_props.in_sr_q);
+      l_block_rfcab : assert (covers(u_bank.u_block_timer.count_q, u_props.age_refab_q,
+                                     u_props.need_rfcab));
+      l_block_mrd : assert (covers(u_bank.u_block_timer.count_q, u_props.age_mrs_q,
+                                   u_props.need_mrd));
+      l_block_xs : assert (covers(u_bank.u_block_timer.count_q, u_props.age_srx_q,
+                                  u_props.need_xs));
+      l_ckesr : assert (covers(u_bank.u_ckesr_timer.count_q, u_props.age_sre_q,
+                               u_props.need_ckesr));
+      l_rrds : assert (covers(u_bank.u_rrds_timer.count_q, u_props.age_act_any_q,
+                              u_props.need_rrds));
+      l_rtw : assert (covers(u_bank.u_rtw_timer.count_q, u_props.age_rd_any_q,
+                             u_props.need_rd2wr));
+      l_wtrs : assert (covers(u_bank.u_wtrs_timer.count_q, u_props.age_wr_any_q,
+                              u_props.need_wr2rds));
+      l_rd_act : assert (u_bank.rd_act_q >= limit[8] + limit[1]);
+      l_wr_act : assert (u_bank.wr_act_q >= limit[12] + limit[1]);
+      l_refpb_last : assert (refpb_last_onehot0 == '0);
+    end
+  end
+
+  genvar f, g, b;
+  generate
+    for (f = 0; f < 4; f = f + 1) begin : g_faw_lemma
+      always @(posedge clk) begin
+        if (rst_n) begin
+          l_faw : assert (covers(u_bank.faw_q[f], u_props.faw_q[f], u_props.need_faw));
+        end
+      end
+    end
+
+    for (g = 0; g < (1 << RSD_BG_W); g = g + 1) begin : g_bg_lemma
+      always @(posedge clk) begin
+        if (rst_n) begin
+          l_ccdl : assert (covers(u_bank.g_bg[g].u_col_timer.count_q, u_props.age_col_bg_q[g],
+                                  u_props.need_ccdl));
+          l_wtrl : assert (covers(u_bank.g_bg[g].u_wtr_timer.count_q, u_props.age_wr_bg_q[g],
+                                  u_props.need_wr2rdl));
+          l_rrdl : assert (covers(u_bank.g_bg[g].u_rrd_timer.count_q, u_props.age_act_bg_q[g],
+                                  u_props.need_rrdl));
+        end
+      end
+    end
+
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_bank_lemma
+      always @(posedge clk) begin
+        if (rst_n) begin
+          l_open : assert (u_bank.g_bank[b].u_entry.open_q == u_props.open_q[b]);
+          l_row : assert (!u_props.open_q[b] ||
+                          u_bank.g_bank[b].u_entry.row_q == u_props.row_q[b]);
+          l_rrefd : assert (covers(u_bank.u_rrefd_timer.count_q, u_props.age_refpb_q[b],
+                                   u_props.need_rrefd));
+          l_rrefd_last : assert (u_bank.refpb_last_q[b] || !u_props.refpb_recent[b]);
+          l_pre_ras : assert (covers(u_bank.g_bank[b].u_entry.u_pre_timer.count_q,
+                                     u_props.age_act_q[b], u_props.need_ras));
+          l_pre_rtp : assert (covers(u_bank.g_bank[b].u_entry.u_pre_timer.count_q,
+                                     u_props.age_rd_q[b], u_props.need_rtp));
+          l_pre_wr : assert (covers(u_bank.g_bank[b].u_entry.u_pre_timer.count_q,
+                                    u_props.age_wr_q[b], u_props.need_wr2pre));
+          l_act_rc : assert (covers(u_bank.g_bank[b].u_entry.u_act_timer.count_q,
+                                    u_props.age_act_q[b], u_props.need_rc));
+          l_act_rp : assert (covers(u_bank.g_bank[b].u_entry.u_act_timer.count_q,
+                                    u_props.age_pre_q[b], u_props.need_rp));
+          l_act_rfcpb : assert (covers(u_bank.g_bank[b].u_entry.u_act_timer.count_q,
+                                       u_props.age_refpb_q[b], u_props.need_rfcpb));
+          l_refresh : assert (u_bank.g_bank[b].u_entry.refresh_q || !u_props.refpb_busy[b]);
+          l_act_rd : assert (covers(u_bank.g_bank[b].u_entry.u_act_timer.count_q,
+                                    u_props.age_rd_q[b], u_props.need_rd_done));
+          l_act_wr : assert (covers(u_bank.g_bank[b].u_entry.u_act_timer.count_q,
+                                    u_props.age_wr_q[b], u_props.need_wr_done));
+          l_rcd : assert (covers(u_bank.g_bank[b].u_entry.u_rcd_timer.count_q,
+                                 u_props.age_act_q[b], u_props.need_rcd));
+        end
+      end
+    end
+  endgenerate
+
 endmodule
