@@ -137,11 +137,13 @@ TEST_RESULTS := $(foreach s,$(TEST_SPECS),$(BUILD)/tests/line$(call spec,$(s),1)
 UNIT_RESULTS := $(foreach d,$(UNIT_DIRS),$(BUILD)/tests/unit_$(notdir $(d)).result)
 TB_FILES = $(BIND_FILES) -f $(TB_LIST) $(CMODEL_FILES)
 
-# One model per configuration, each built in its own folder.
+# One model per configuration, each built in its own folder. The C++ compile of a model takes
+# VERILATOR_JOBS jobs and not the job slots of this make, because each compile of the 48-bank model
+# needs several gigabytes.
 $(BUILD)/tb_%/Vtb_top: $(RTL_LIST) $(TB_LIST) $(SOURCES)
 	@mkdir -p $(@D)
 	@echo "building testbench $*"
-	@verilator --binary --timing --assert -Wno-fatal -j $(VERILATOR_JOBS) --top-module tb_top \
+	@MAKEFLAGS= verilator --binary --timing --assert -Wno-fatal -j $(VERILATOR_JOBS) --top-module tb_top \
 	  -Irtl/include --timescale 1ps/1ps -f $(RTL_LIST) $(TB_FILES) -CFLAGS -O1 \
 	  +define+RSD_NUM_BANKS=$(call banks,$*) +define+RSD_QUEUE_DEPTH=$(call depth,$*) \
 	  --Mdir $(@D) > $(@D)/build.log 2>&1 \
@@ -237,7 +239,7 @@ COV_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
 $(COV)/tb_%/Vtb_top: $(RTL_LIST) $(TB_LIST) $(SOURCES) dv/coverage/coverage.vlt
 	@mkdir -p $(@D)
 	@echo "building coverage testbench $*"
-	@verilator --binary --timing --assert -Wno-fatal -j $(VERILATOR_JOBS) --top-module tb_top $(COV_FLAGS) \
+	@MAKEFLAGS= verilator --binary --timing --assert -Wno-fatal -j $(VERILATOR_JOBS) --top-module tb_top $(COV_FLAGS) \
 	  -Irtl/include -f $(RTL_LIST) $(TB_FILES) -CFLAGS -O2 \
 	  +define+RSD_NUM_BANKS=$(call banks,$*) +define+RSD_QUEUE_DEPTH=$(call depth,$*) \
 	  --Mdir $(@D) > $(@D)/build.log 2>&1 \

@@ -36,6 +36,7 @@ module rsd_init (
   localparam integer TABLE_ADDR_W = 5;
   localparam integer TABLE_W = 32;
   localparam integer WAIT_W = 24;
+  localparam [TABLE_W-1:0] TABLE_RESERVED = 32'h3f00_0000;  // bits 29:24 read as zero
   localparam integer INTERVAL_W = 24;
   localparam integer HOLD_W = 10;
 
@@ -136,7 +137,7 @@ module rsd_init (
         table_q[index] <= default_entry(index);
       end
     end else if (csr_table_we) begin
-      table_q[csr_table_addr] <= csr_table_wdata;
+      table_q[csr_table_addr] <= csr_table_wdata & ~TABLE_RESERVED;
     end
   end
 
@@ -150,7 +151,7 @@ module rsd_init (
   reg [RSD_MR_NUM_W-1:0] entry_mr;
   reg [RSD_MR_VALUE_W-1:0] entry_value;
   reg [RSD_NUM_PC-1:0] acked_q;
-  // Bits 29:24 of a table entry are reserved and read as written.
+  // Each kind reads only its own fields
   /* verilator lint_off UNUSEDSIGNAL */
   wire [TABLE_W-1:0] table_entry = table_q[step_q[TABLE_ADDR_W-1:0]];
   /* verilator lint_on UNUSEDSIGNAL */

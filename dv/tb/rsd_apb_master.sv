@@ -21,8 +21,15 @@ module rsd_apb_master #(
 
   bit busy = 0;
 
+  // PSEL comes from two counters, each written in one place. Verilator commits the nonblocking writes of the
+  // inlined copies of access in source order and not in the order they ran, so a clear by one transfer and a
+  // set by the next at the same edge could leave PSEL low and drop the second transfer.
+  int unsigned started = 0;
+  int unsigned ended = 0;
+
+  assign s_apb_psel = started != ended;
+
   initial begin
-    s_apb_psel = 0;
     s_apb_penable = 0;
     s_apb_pwrite = 0;
     s_apb_paddr = '0;
@@ -41,8 +48,7 @@ module rsd_apb_master #(
     if (!rst_n) rsd_tb_pkg::fail("apb", $sformatf("access to 0x%0h started in reset", addr));
 
     // SETUP
-    s_apb_psel <= 1;
-    s_apb_penable <= 0;
+    started <= started + 1;
     s_apb_pwrite <= write;
     s_apb_paddr <= addr;
     s_apb_pwdata <= write ? wdata : '0;
@@ -61,13 +67,15 @@ module rsd_apb_master #(
     end
     if (!s_apb_pready)
       rsd_tb_pkg::fail("apb", $sformatf("no PREADY within %0d clocks at 0x%0h", TIMEOUT, addr));
+    if (!(s_apb_psel && s_apb_penable && s_apb_pwrite == write && s_apb_paddr == addr))
+      rsd_tb_pkg::fail("apb", $sformatf("access to 0x%0h completed without being on the bus", addr));
     rdata  = s_apb_prdata;
     slverr = s_apb_pready && s_apb_pslverr;
     if (!write && $isunknown(rdata) && !slverr)
       rsd_tb_pkg::fail("apb", $sformatf("unknown PRDATA at 0x%0h", addr));
     @(posedge clk);
 
-    s_apb_psel <= 0;
+    ended <= ended + 1;
     s_apb_penable <= 0;
     busy = 0;
   endtask
