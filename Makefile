@@ -5,7 +5,7 @@ SHELL := /bin/bash
 
 # Jobs run in parallel and their output is kept whole, so CI logs stay readable.
 JOBS ?= $(shell nproc)
-VERILATOR_JOBS ?= 4
+VERILATOR_JOBS ?= 2
 MAKEFLAGS += -j$(JOBS) --output-sync=target --no-print-directory
 
 BUILD := build
