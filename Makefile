@@ -18,7 +18,7 @@ CMODEL_FILES = $(sort $(wildcard dv/cmodel/*.c))
 MACRO_MODELS := $(sort $(wildcard dv/models/fakeregfile_*.v))
 UNIT_DIRS := $(patsubst %/Makefile,%,$(sort $(wildcard dv/unit/*/Makefile)))
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*.sby))
-SOURCES = $(shell find rtl dv/tb dv/bind dv/cmodel dv/models -type f 2>/dev/null)
+SOURCES = $(shell find rtl dv/tb dv/bind dv/cmodel dv/models dv/tests -type f 2>/dev/null)
 
 TEST_TIMEOUT ?= 1200
 MUTANT_PARALLEL ?= 1

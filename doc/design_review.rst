@@ -151,7 +151,7 @@ Budgets
      - medium
      - Grants are registered. Stage 2 offers two candidates per bank group, and stage 3 skips one that
        matches a recent grant.
-     - not run: make synth has not completed at full size
+     - not run: two make synth runs at full size stopped in the read step for lack of memory
    * - B5
      - At depth 8 each column-group RAM holds 2,048 bits and would stay as flops, 32,768 of them in all,
        and the reduced-size layout would carry none of the macros of the full design.

@@ -88,24 +88,41 @@ Tests marked known in the test lists run in every CI run, and their failure does
 - mixed (48 banks, depth 32) measures 65.9% data-bus use against the 80% target.
 - The gather use case has no test yet, so its figure and the DRAM-side ACT rate are not measured. One AR per
   clock caps gather at 25% of peak, below the 30% target.
-- registers and init_table fail: after the first register write of a test, later APB writes to the same
-  register block read back unchanged in the top-level testbench, while a small bench of rsd_csr alone takes
-  every write. The cause is not found yet.
-- counters fails: ROW_HITS counts clocks with at least one row-hit column command, and FORWARDS counts read
-  chunks served by forwarding, while the register description counts columns.
+- registers fails at both sizes. The lost APB writes seen earlier came from the testbench's APB master
+  (Verilator committed the PSEL writes of two inlined transfers in source order, so a transfer that started
+  in the clock the previous one ended was dropped), which now drives PSEL from transfer counts. At 16 banks
+  and depth 8 the test now stops on the bank checker's assertion that tRC covers tRAS plus tRP, after it
+  writes timing registers with patterns that break that relation. Whether the test must keep the timings
+  consistent or the block must reject such values is not settled yet. init_table and counters pass.
 - update_phy and refresh_forced_hit fail at 48 banks and depth 32 on the age-cap error bit. Request ages keep
   counting while a PHY update holds the channel, which the specification excludes from the wait, and a
   forced refresh that breaks a row-hit stream pushes a waiting request past the cap.
-- make synth has not completed at full size, so no timing figure or cell count exists yet, and make pnr has
-  not been run.
+- make synth has not completed at full size, so no timing figure or cell count exists, and make pnr has not
+  been run. Two runs stopped in the flow's first step, where Yosys reads the design through slang and holds
+  about 7 GB. The first ran 65 minutes beside several testbench builds on a machine out of memory and was
+  stopped, the second was killed by the out-of-memory killer. The flow needs a machine to itself.
 - The top-level tests run at 16 banks with depth 8 and at 48 banks with depth 32. 32 banks and depth 16 are
   linted and elaborated but not simulated at the top level.
 - coverage is not in CI. Its flow exists (make coverage), and a partial run on an earlier state measured
   93.7% of lines and 86.5% of branches, below the 90% branch target.
 - The mutant m017 is waived (see dv/mutants/mutants.tsv), and only the shares of rsd_axi, rsd_rq,
   rsd_bank and rsd_rmw are drawn. The shares of rsd_sched, rsd_ref, rsd_init and rsd_csr are not drawn yet.
-- The formal proofs of rsd_bank use a small timing set, and the reorder-list proof is bounded at depth 8.
-  The age-bound proof of the queues and scheduler is not built.
-- A testbench build at 48 banks and depth 32 takes about 25 minutes, because Verilator puts the test tasks
-  into one very large function, so make test takes far longer than ten minutes.
+- The reorder-list proof is bounded at depth 8, and the age-bound proof of the queues and scheduler is not
+  built. The rsd_bank proofs run at the small timing set (bank_legal, bank_groups) and at the default slot
+  counts (bank_timing, 4 banks).
+- A testbench build at 48 banks and depth 32 takes about 25 minutes and a few compile jobs of up to 5 GB
+  each, because Verilator puts the test tasks into one very large function, so make test takes far longer
+  than ten minutes. The compile of each model is held to VERILATOR_JOBS (two) jobs for this reason.
 - A wait entry of N clocks in the initialization table holds the sequence for N + 1 clocks.
+- rsd_ref picks the REFpb bank by debt class (6 and up, 4 to 5, 1 to 3, pull-in) and then by index, not by
+  the highest debt. With bank 13 at debt 5 and bank 0 at debt 4 it refreshes bank 0 first. A unit bench of
+  rsd_ref showed this, and the bench is not in the suite yet.
+- A rate step from 1x to 4x late in a tREFI interval owes several ticks at once, so a bank at debt 5 that is
+  not yet forced can pass +8. The rsd_ref bench saw this once in a random run at 48 banks.
+- rsd_init shares one request valid between both pseudo-channels for table entries. If one PC acknowledged
+  an entry before the other, the first would issue it again. At the top level both PCs acknowledge in the
+  same clock, so no test shows it.
+- A write to ERROR with byte 0 of PSTRB clear still clears the sticky bits of byte 0.
+- doc/interface.rst has no self-refresh section: entry and exit triggers, requests during entry and tXS, and
+  the reset during self-refresh follow the architecture but are not specified. A read accepted just before
+  the idle timeout still lets SRE go out and then waits out tXS.
