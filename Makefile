@@ -291,23 +291,29 @@ coverage: $(COV_RESULTS)
 	exit $$status
 
 # SYNTHESIS AND LAYOUT
-# make synth times the full-size design. make pnr lays out 16 banks and depth 8.
+# make synth times the full size as two runs, one pseudo-channel (rsd_pc) and the AXI slave (rsd_axi),
+# because reading the whole design through slang needs more memory than the machine leaves beside other
+# work. SYNTH_TOPS=rsd_hbmc times the whole block in one run. make pnr lays out 16 banks and depth 8.
 # The flow runs its steps one at a time and spreads each over NUM_CORES.
+SYNTH_TOPS ?= rsd_pc rsd_axi
 ORFS = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  WORK_HOME=$(CURDIR)/$(BUILD)/syn/$(1) FLOW_VARIANT=$(1) NUM_CORES=$(JOBS) \
+  WORK_HOME=$(CURDIR)/$(BUILD)/syn/$(1) FLOW_VARIANT=$(1) NUM_CORES=$(JOBS) RSD_TOP=$(3) \
   RSD_NUM_BANKS=$(call banks,$(2)) RSD_QUEUE_DEPTH=$(call depth,$(2))
 
-synth: $(RTL_LIST)
+synth: $(addprefix synth-,$(SYNTH_TOPS))
+
+synth-%: $(RTL_LIST) FORCE
 	@test -n "$(FLOW_HOME)" || { echo "ERROR: FLOW_HOME is not set" >&2; exit 1; }
-	@$(call ORFS,full,48_32) synth
-	@mkdir -p $(BUILD)/syn/full
-	@NETLIST=$(BUILD)/syn/full/results/asap7/rsd_hbmc/full/1_2_yosys.v SDC=syn/rsd_hbmc.sdc \
-	  sta -no_init -exit syn/sta.tcl > $(BUILD)/syn/full/sta.log 2>&1 || { tail -20 $(BUILD)/syn/full/sta.log; exit 1; }
-	@python3 syn/report.py synth $(BUILD)/syn/full/sta.log
+	@$(call ORFS,full_$*,48_32,$*) synth
+	@NETLIST=$(BUILD)/syn/full_$*/results/asap7/$*/full_$*/1_2_yosys.v SDC=syn/rsd_hbmc.sdc TOP=$* \
+	  sta -no_init -exit syn/sta.tcl > $(BUILD)/syn/full_$*/sta.log 2>&1 \
+	  || { tail -20 $(BUILD)/syn/full_$*/sta.log; exit 1; }
+	@echo "synthesis of $* at 48 banks, depth 32"
+	@python3 syn/report.py synth $(BUILD)/syn/full_$*/sta.log
 
 pnr: $(RTL_LIST)
 	@test -n "$(FLOW_HOME)" || { echo "ERROR: FLOW_HOME is not set" >&2; exit 1; }
-	@$(call ORFS,pnr,16_8) finish
+	@$(call ORFS,pnr,16_8,rsd_hbmc) finish
 	@python3 syn/report.py pnr $(BUILD)/syn/pnr
 
 clean:

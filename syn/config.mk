@@ -1,11 +1,12 @@
 RSD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 RSD_NUM_BANKS ?= 16
 RSD_QUEUE_DEPTH ?= 8
+RSD_TOP ?= rsd_hbmc
 RSD_MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 
 export PLATFORM = asap7
-export DESIGN_NAME = rsd_hbmc
-export DESIGN_NICKNAME = rsd_hbmc
+export DESIGN_NAME = $(RSD_TOP)
+export DESIGN_NICKNAME = $(RSD_TOP)
 
 # SOURCES
 # The RAM wrapper maps its arrays onto the fakeregfile macros under RSD_ASAP7_RAM.

@@ -1,5 +1,3 @@
-current_design rsd_hbmc
-
 # CLOCK
 set clock_period 2500
 create_clock -name core_clock -period $clock_period [get_ports clk]

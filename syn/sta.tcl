@@ -9,7 +9,7 @@ read_verilog $::env(NETLIST)
 
 # A cell without a liberty view would drop out of every path through it, so
 # linking stops instead of making a black box.
-link_design -no_black_boxes rsd_hbmc
+link_design -no_black_boxes $::env(TOP)
 read_sdc $::env(SDC)
 
 # Reset nets are buffered only at placement, so recovery and removal checks
