@@ -300,7 +300,8 @@ ORFS = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.m
   WORK_HOME=$(CURDIR)/$(BUILD)/syn/$(1) FLOW_VARIANT=$(1) NUM_CORES=$(JOBS) RSD_TOP=$(3) \
   RSD_NUM_BANKS=$(call banks,$(2)) RSD_QUEUE_DEPTH=$(call depth,$(2))
 
-synth: $(addprefix synth-,$(SYNTH_TOPS))
+synth: $(RTL_LIST)
+	@$(MAKE) -j1 $(addprefix synth-,$(SYNTH_TOPS))
 
 synth-%: $(RTL_LIST) FORCE
 	@test -n "$(FLOW_HOME)" || { echo "ERROR: FLOW_HOME is not set" >&2; exit 1; }
