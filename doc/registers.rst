@@ -57,6 +57,9 @@ Offset  Register         Access Reset      Fields
 0x0DC   INIT_LEN         RW     12         5:0 number of table entries to run (locked)
 ======= ================ ====== ========== ==============================================================
 
+The WATERMARK and RMW_RESERVE fields are six bits wide at every queue depth, and a value above QUEUE_DEPTH
+acts as QUEUE_DEPTH.
+
 Initialization table
 --------------------
 

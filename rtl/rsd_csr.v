@@ -87,6 +87,8 @@ module rsd_csr #(
   `include "rsd_regs.vh"
 
   localparam integer ENTRY_W = $clog2(QUEUE_DEPTH);
+  localparam integer QUEUE_FIELD_W = 6;  // watermark and reserve fields at every depth
+  localparam [QUEUE_FIELD_W-1:0] DEPTH_FIELD = QUEUE_DEPTH[QUEUE_FIELD_W-1:0];
   localparam integer COUNT_W = 32;
   localparam integer TABLE_ADDR_W = 5;
   localparam integer TIMING_IDX_W = 5;
@@ -257,7 +259,8 @@ module rsd_csr #(
                 offset == RSD_REG_ERROR_ENABLE || offset == RSD_REG_DECODE_ADDR ||
                 offset == RSD_REG_CONFIG || in_timing || in_mask ||
                 (offset >= RSD_REG_TEMP && offset <= RSD_REG_INIT_LEN) || in_table || in_counter;
-  wire bad_value = offset == RSD_REG_RMW_RESERVE && s_apb_pstrb[0] && s_apb_pwdata[5:0] == 6'd0;
+  wire bad_value = offset == RSD_REG_RMW_RESERVE && s_apb_pstrb[0] &&
+                   s_apb_pwdata[QUEUE_FIELD_W-1:0] == {QUEUE_FIELD_W{1'b0}};
   wire write_error = s_apb_pwrite && (read_only || (locked && lockable) || bad_value);
   wire error = !mapped || write_error;
   // PREADY stays low while the block is held in reset, so no transfer is taken before the
@@ -291,6 +294,14 @@ module rsd_csr #(
     end
   endfunction
 
+  // A watermark or reserve above the queue depth acts as the depth
+  function automatic [ENTRY_W:0] queue_limit;
+    input [QUEUE_FIELD_W-1:0] value;
+    begin
+      queue_limit = (value > DEPTH_FIELD) ? DEPTH_FIELD[ENTRY_W:0] : value[ENTRY_W:0];
+    end
+  endfunction
+
   // REGISTERS
   reg sr_req_q;
   reg [RSD_POLICY_W-1:0] policy_q;
@@ -301,10 +312,10 @@ module rsd_csr #(
   reg [ROW_W-1:0] mask_q[0:RSD_NUM_MASKS-1];
   reg [19:0] temp_q;
   reg [15:0] sr_idle_q;
-  reg [ENTRY_W:0] wr_high_q;
-  reg [ENTRY_W:0] wr_low_q;
+  reg [QUEUE_FIELD_W-1:0] wr_high_q;
+  reg [QUEUE_FIELD_W-1:0] wr_low_q;
   reg [RSD_AGE_W-1:0] age_cap_q;
-  reg [ENTRY_W:0] rmw_reserve_q;
+  reg [QUEUE_FIELD_W-1:0] rmw_reserve_q;
   reg [23:0] interval_q;
   reg [RSD_TIMER_W-1:0] idle_close_q;
   reg [TABLE_ADDR_W:0] table_len_q;
@@ -315,8 +326,11 @@ module rsd_csr #(
 
   // Errors of this clock, in the order of the error register
   wire [RSD_NUM_ERRORS-1:0] error_event = {init_update_err, |pc_age_err, |pc_debt_err, axi_decerr};
+  // Error bits clear only on ones in a strobed byte, so they must not come from the merged value.
+  wire [RSD_NUM_ERRORS-1:0] error_ones = s_apb_pstrb[0] ?
+      s_apb_pwdata[RSD_NUM_ERRORS-1:0] : {RSD_NUM_ERRORS{1'b0}};
   wire [RSD_NUM_ERRORS-1:0] error_clear = (write && offset == RSD_REG_ERROR) ?
-      write_value[RSD_NUM_ERRORS-1:0] : {RSD_NUM_ERRORS{1'b0}};
+      error_ones : {RSD_NUM_ERRORS{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -334,10 +348,10 @@ module rsd_csr #(
       end
       temp_q <= {RSD_TEMP_HYST_RESET, RSD_TEMP_4X_RESET, RSD_TEMP_2X_RESET};
       sr_idle_q <= 16'd0;
-      wr_high_q <= WR_HIGH_RESET[ENTRY_W:0];
-      wr_low_q <= WR_LOW_RESET[ENTRY_W:0];
+      wr_high_q <= WR_HIGH_RESET[QUEUE_FIELD_W-1:0];
+      wr_low_q <= WR_LOW_RESET[QUEUE_FIELD_W-1:0];
       age_cap_q <= RSD_AGE_CAP_RESET[RSD_AGE_W-1:0];
-      rmw_reserve_q <= RSD_RMW_RESERVE_RESET[ENTRY_W:0];
+      rmw_reserve_q <= RSD_RMW_RESERVE_RESET[QUEUE_FIELD_W-1:0];
       interval_q <= 24'd0;
       idle_close_q <= RSD_IDLE_CLOSE_RESET[RSD_TIMER_W-1:0];
       table_len_q <= RSD_INIT_LEN_RESET[TABLE_ADDR_W:0];
@@ -356,11 +370,11 @@ module rsd_csr #(
           RSD_REG_TEMP: temp_q <= write_value[19:0];
           RSD_REG_SR_IDLE: sr_idle_q <= write_value[15:0];
           RSD_REG_WATERMARK: begin
-            wr_high_q <= write_value[ENTRY_W:0];
-            wr_low_q  <= write_value[8+:ENTRY_W+1];
+            wr_high_q <= write_value[QUEUE_FIELD_W-1:0];
+            wr_low_q  <= write_value[8+:QUEUE_FIELD_W];
           end
           RSD_REG_AGE_CAP: age_cap_q <= write_value[RSD_AGE_W-1:0];
-          RSD_REG_RMW_RESERVE: rmw_reserve_q <= write_value[ENTRY_W:0];
+          RSD_REG_RMW_RESERVE: rmw_reserve_q <= write_value[QUEUE_FIELD_W-1:0];
           RSD_REG_UPDATE_INTERVAL: interval_q <= write_value[23:0];
           RSD_REG_IDLE_CLOSE: idle_close_q <= write_value[RSD_TIMER_W-1:0];
           RSD_REG_INIT_LEN: table_len_q <= write_value[TABLE_ADDR_W:0];
@@ -479,11 +493,11 @@ module rsd_csr #(
       RSD_REG_TEMP: s_apb_prdata[19:0] = temp_q;
       RSD_REG_SR_IDLE: s_apb_prdata[15:0] = sr_idle_q;
       RSD_REG_WATERMARK: begin
-        s_apb_prdata[ENTRY_W:0] = wr_high_q;
-        s_apb_prdata[8+:ENTRY_W+1] = wr_low_q;
+        s_apb_prdata[QUEUE_FIELD_W-1:0] = wr_high_q;
+        s_apb_prdata[8+:QUEUE_FIELD_W]  = wr_low_q;
       end
       RSD_REG_AGE_CAP: s_apb_prdata[RSD_AGE_W-1:0] = age_cap_q;
-      RSD_REG_RMW_RESERVE: s_apb_prdata[ENTRY_W:0] = rmw_reserve_q;
+      RSD_REG_RMW_RESERVE: s_apb_prdata[QUEUE_FIELD_W-1:0] = rmw_reserve_q;
       RSD_REG_UPDATE_INTERVAL: s_apb_prdata[23:0] = interval_q;
       RSD_REG_IDLE_CLOSE: s_apb_prdata[RSD_TIMER_W-1:0] = idle_close_q;
       RSD_REG_INIT_LEN: s_apb_prdata[TABLE_ADDR_W:0] = table_len_q;
@@ -530,12 +544,12 @@ module rsd_csr #(
   assign cfg_temp_4x = temp_q[15:8];
   assign cfg_temp_hyst = temp_q[19:16];
   assign cfg_sr_idle = sr_idle_q;
-  assign cfg_wr_high = wr_high_q;
-  assign cfg_wr_low = wr_low_q;
+  assign cfg_wr_high = queue_limit(wr_high_q);
+  assign cfg_wr_low = queue_limit(wr_low_q);
   assign cfg_age_cap = age_cap_q;
   assign cfg_urgent_age = (age_cap_q > RSD_SERVICE_TIME[RSD_AGE_W-1:0]) ?
       age_cap_q - RSD_SERVICE_TIME[RSD_AGE_W-1:0] : {RSD_AGE_W{1'b0}};
-  assign cfg_rmw_reserve = rmw_reserve_q;
+  assign cfg_rmw_reserve = queue_limit(rmw_reserve_q);
   assign cfg_update_interval = interval_q;
   assign cfg_idle_close = idle_close_q;
   assign cfg_table_len = table_len_q;

@@ -295,6 +295,7 @@ module rsd_pc #(
   wire [RSD_BANK_W-1:0] ref_req_bank;
   wire ref_req_forced;
   wire [NUM_BANKS-1:0] ref_hold;
+  wire ref_sr_busy;
 
   rsd_ref #(
       .NUM_BANKS  (NUM_BANKS),
@@ -310,6 +311,7 @@ module rsd_pc #(
       .cfg_temp_hyst  (cfg_temp_hyst),
       .cfg_sr_idle    (cfg_sr_idle),
       .cfg_sr_req     (cfg_sr_req),
+      .cfg_t_xs       (cfg_t_xs),
       .rq_rd_pend     (rq_rd_pend),
       .rq_rd_bank     (rq_rd_bank),
       .rq_wr_pend     (rq_wr_pend),
@@ -328,8 +330,22 @@ module rsd_pc #(
       .ref_forced_any (pc_forced_any),
       .ref_rate       (pc_rate),
       .ref_in_sr      (pc_in_sr),
+      .ref_sr_busy    (ref_sr_busy),
       .ref_debt_err   (pc_debt_err)
   );
+
+  // AGE HOLD
+  // Queued requests do not age during a PHY update or a self-refresh exit. The hold is registered
+  // and so lags the stop by a clock at both ends.
+  reg age_hold_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_hold_q <= 1'b0;
+    end else begin
+      age_hold_q <= init_stop || ref_sr_busy;
+    end
+  end
 
   // HELD BANKS
   // Entries of a bank that refresh holds are hidden from the scheduler, so no row opens for them
@@ -399,6 +415,7 @@ module rsd_pc #(
       .cfg_rmw_reserve (cfg_rmw_reserve),
       .cfg_urgent_age  (cfg_urgent_age),
       .cfg_age_cap     (cfg_age_cap),
+      .pc_age_hold     (age_hold_q),
       .bk_open         (bk_open),
       .bk_row          (bk_row),
       .rq_rd_pend      (rq_rd_pend),

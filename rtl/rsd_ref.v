@@ -13,6 +13,7 @@ module rsd_ref #(
     cfg_temp_hyst,
     cfg_sr_idle,
     cfg_sr_req,
+    cfg_t_xs,
     rq_rd_pend,
     rq_rd_bank,
     rq_wr_pend,
@@ -31,6 +32,7 @@ module rsd_ref #(
     ref_forced_any,
     ref_rate,
     ref_in_sr,
+    ref_sr_busy,
     ref_debt_err
 );
 
@@ -76,6 +78,7 @@ module rsd_ref #(
   input wire [3:0] cfg_temp_hyst;
   input wire [IDLE_W-1:0] cfg_sr_idle;  // idle clocks before self-refresh, 0 disables
   input wire cfg_sr_req;
+  input wire [RSD_TIMER_W-1:0] cfg_t_xs;  // slots
 
   // QUEUE ACTIVITY
   input wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rq_rd_pend;
@@ -102,6 +105,7 @@ module rsd_ref #(
   output wire ref_forced_any;
   output wire [1:0] ref_rate;
   output wire ref_in_sr;
+  output wire ref_sr_busy;  // from the SRE request until tXS after SRX
   output wire ref_debt_err;
 
   integer bank;
@@ -320,6 +324,23 @@ module rsd_ref #(
     end
   end
 
+  // EXIT TIME
+  // Counts tXS in slots, two per clock, from the SRX on the port.
+  reg [RSD_TIMER_W-1:0] xs_left_q;
+  wire xs_running = xs_left_q != {RSD_TIMER_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xs_left_q <= {RSD_TIMER_W{1'b0}};
+    end else if (ack_srx) begin
+      xs_left_q <= cfg_t_xs;
+    end else if (xs_left_q > {{(RSD_TIMER_W - 1) {1'b0}}, 1'b1}) begin
+      xs_left_q <= xs_left_q - {{(RSD_TIMER_W - 2) {1'b0}}, 2'd2};
+    end else begin
+      xs_left_q <= {RSD_TIMER_W{1'b0}};
+    end
+  end
+
   // REQUEST SELECTION
   // Banks are picked by class, forced first, and by index inside a class.
   reg [BANK_IDX_W:0] owed_count;
@@ -447,6 +468,8 @@ module rsd_ref #(
   assign ref_forced_any = |forced_q;
   assign ref_rate = rate_q;
   assign ref_in_sr = sr_state_q == SR_IN || bk_in_sr;
+  assign ref_sr_busy = sr_state_q == SR_ENTER || sr_state_q == SR_IN || sr_state_q == SR_EXIT ||
+      xs_running;
   assign ref_debt_err = debt_err_q;
 
 endmodule

@@ -40,6 +40,7 @@ module rsd_rq #(
     cfg_rmw_reserve,
     cfg_urgent_age,
     cfg_age_cap,
+    pc_age_hold,
     bk_open,
     bk_row,
     rq_rd_pend,
@@ -130,6 +131,7 @@ module rsd_rq #(
   // AGE
   input wire [RSD_AGE_W-1:0] cfg_urgent_age;
   input wire [RSD_AGE_W-1:0] cfg_age_cap;
+  input wire pc_age_hold;  // PHY update or self-refresh exit under way
 
   // OPEN ROWS FROM RSD_BANK
   input wire [NUM_BANKS-1:0] bk_open;
@@ -646,6 +648,7 @@ module rsd_rq #(
       .free(rd_free),
       .valid(rd_valid),
       .active(rd_active),
+      .hold(pc_age_hold),
       .cfg_urgent_age(cfg_urgent_age),
       .cfg_age_cap(cfg_age_cap),
       .older(rq_rd_older),
@@ -664,6 +667,7 @@ module rsd_rq #(
       .free(wr_free),
       .valid(wr_valid),
       .active(wr_active),
+      .hold(pc_age_hold),
       .cfg_urgent_age(cfg_urgent_age),
       .cfg_age_cap(cfg_age_cap),
       .older(wr_older),

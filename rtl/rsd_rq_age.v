@@ -10,6 +10,7 @@ module rsd_rq_age #(
     free,
     valid,
     active,
+    hold,
     cfg_urgent_age,
     cfg_age_cap,
     older,
@@ -31,6 +32,7 @@ module rsd_rq_age #(
   input wire [QUEUE_DEPTH-1:0] free;
   input wire [QUEUE_DEPTH-1:0] valid;
   input wire [QUEUE_DEPTH-1:0] active;  // entry still waits for a column command
+  input wire hold;  // ages stand still while set
 
   // LIMITS
   input wire [RSD_AGE_W-1:0] cfg_urgent_age;
@@ -122,7 +124,7 @@ module rsd_rq_age #(
       for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
         if (alloc_onehot[entry]) begin
           age_q[entry*RSD_AGE_W+:RSD_AGE_W] <= {RSD_AGE_W{1'b0}};
-        end else if (valid[entry] && (age_q[entry*RSD_AGE_W+:RSD_AGE_W] != age_max)) begin
+        end else if (valid[entry] && !hold && (age_q[entry*RSD_AGE_W+:RSD_AGE_W] != age_max)) begin
           age_q[entry*RSD_AGE_W+:RSD_AGE_W] <= age_q[entry*RSD_AGE_W+:RSD_AGE_W] + 1'b1;
         end
         urgent_q[entry] <= valid[entry] && !free[entry] && !alloc_onehot[entry] &&

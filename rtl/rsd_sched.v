@@ -178,6 +178,32 @@ module rsd_sched #(
     end
   endgenerate
 
+  // Columns on the port
+  // Stage 1 clears the columns on the port from the issuable bits it registers,
+  // which takes one clock off the time a finished entry still shows as a
+  // candidate. Stage 3 still skips the grants of the last three clocks.
+  reg [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] port_rd_mask;
+  reg [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] port_wr_mask;
+  integer port_slot;
+
+  always @* begin
+    port_rd_mask = {(QUEUE_DEPTH * RSD_CHUNK_COLS) {1'b0}};
+    port_wr_mask = {(QUEUE_DEPTH * RSD_CHUNK_COLS) {1'b0}};
+    for (port_slot = 0; port_slot < RSD_NUM_SLOTS; port_slot = port_slot + 1) begin
+      if (sc_col_valid[port_slot]) begin
+        if (sc_col_write[port_slot]) begin
+          port_wr_mask[{
+            sc_col_entry[port_slot*ENTRY_W+:ENTRY_W], sc_col_pos[port_slot*RSD_POS_W+:RSD_POS_W]
+          }] = 1'b1;
+        end else begin
+          port_rd_mask[{
+            sc_col_entry[port_slot*ENTRY_W+:ENTRY_W], sc_col_pos[port_slot*RSD_POS_W+:RSD_POS_W]
+          }] = 1'b1;
+        end
+      end
+    end
+  end
+
   // ==========================================================================
   // STAGE 1
   // ==========================================================================
@@ -192,7 +218,6 @@ module rsd_sched #(
   wire [QUEUE_DEPTH-1:0] rd_pre_s1;
   wire [QUEUE_DEPTH-1:0] rd_alive_s1;
   wire [QUEUE_DEPTH-1:0] rd_keep_s1;
-  wire [RSD_NUM_SLOTS*QUEUE_DEPTH-1:0] rd_col_ok_s1;
   wire [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rd_ahead_s1;
   wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] wr_issue_s1;
   wire [QUEUE_DEPTH*RSD_BANK_W-1:0] wr_bank_s1;
@@ -204,7 +229,6 @@ module rsd_sched #(
   wire [QUEUE_DEPTH-1:0] wr_pre_s1;
   wire [QUEUE_DEPTH-1:0] wr_alive_s1;
   wire [QUEUE_DEPTH-1:0] wr_keep_s1;
-  wire [RSD_NUM_SLOTS*QUEUE_DEPTH-1:0] wr_col_ok_s1;
   wire [QUEUE_DEPTH*QUEUE_DEPTH-1:0] wr_ahead_s1;
   wire idle_valid_s1;
   wire [RSD_BANK_W-1:0] idle_bank_s1;
@@ -237,10 +261,10 @@ module rsd_sched #(
       .bk_open(bk_open),
       .bk_act_ok(bk_act_ok),
       .bk_pre_ok(bk_pre_ok),
-      .bk_rd_ok(bk_rd_ok),
-      .bk_wr_ok(bk_wr_ok),
       .sc_col_valid(sc_col_valid),
       .sc_col_bank(sc_col_bank),
+      .port_rd_mask(port_rd_mask),
+      .port_wr_mask(port_wr_mask),
       .rd_issue_s1(rd_issue_s1),
       .rd_bank_s1(rd_bank_s1),
       .rd_row_s1(rd_row_s1),
@@ -251,7 +275,6 @@ module rsd_sched #(
       .rd_pre_s1(rd_pre_s1),
       .rd_alive_s1(rd_alive_s1),
       .rd_keep_s1(rd_keep_s1),
-      .rd_col_ok_s1(rd_col_ok_s1),
       .rd_ahead_s1(rd_ahead_s1),
       .wr_issue_s1(wr_issue_s1),
       .wr_bank_s1(wr_bank_s1),
@@ -263,7 +286,6 @@ module rsd_sched #(
       .wr_pre_s1(wr_pre_s1),
       .wr_alive_s1(wr_alive_s1),
       .wr_keep_s1(wr_keep_s1),
-      .wr_col_ok_s1(wr_col_ok_s1),
       .wr_ahead_s1(wr_ahead_s1),
       .idle_valid_s1(idle_valid_s1),
       .idle_bank_s1(idle_bank_s1)
@@ -368,7 +390,6 @@ module rsd_sched #(
       .rd_act_s1(rd_act_s1),
       .rd_pre_s1(rd_pre_s1),
       .rd_keep_s1(rd_keep_s1),
-      .rd_col_ok_s1(rd_col_ok_s1),
       .rd_ahead_s1(rd_ahead_s1),
       .wr_issue_s1(wr_issue_s1),
       .wr_bank_s1(wr_bank_s1),
@@ -379,7 +400,6 @@ module rsd_sched #(
       .wr_act_s1(wr_act_s1),
       .wr_pre_s1(wr_pre_s1),
       .wr_keep_s1(wr_keep_s1),
-      .wr_col_ok_s1(wr_col_ok_s1),
       .wr_ahead_s1(wr_ahead_s1),
       .idle_valid_s1(idle_valid_s1),
       .idle_bank_s1(idle_bank_s1),
@@ -616,21 +636,50 @@ module rsd_sched #(
 
   // Row-close policy
   // Adaptive keeps the row open while the granted entry has another live column
-  // or another queued entry hits the row.
+  // or another queued entry hits the row. A row that has served two entries at
+  // once is taken for a sequential stream and stays open until its last chunk,
+  // because the next chunk of a stream is often not queued yet when the one
+  // before it finishes. The idle timer or a conflict closes it otherwise.
+  reg [NUM_CODES-1:0] bank_local_q;  // the open row has had two entries hitting it
+  reg [NUM_CANDS-1:0] cand_stream;
   reg [RSD_NUM_SLOTS-1:0] grant_ap;
   reg [RSD_NUM_SLOTS-1:0] grant_keep;
   reg [RSD_NUM_SLOTS-1:0] grant_more;
+  reg [RSD_NUM_SLOTS-1:0] grant_stream;
+  integer cand_index;
 
   always @* begin
-    grant_keep[0] = cand_keep_s2[pick0];
-    grant_keep[1] = cand_keep_s2[pick1];
-    grant_more[0] = |(mask0 & ~({{(RSD_CHUNK_COLS - 1) {1'b0}}, 1'b1} << pos0));
-    grant_more[1] = |(mask1 & ~({{(RSD_CHUNK_COLS - 1) {1'b0}}, 1'b1} << pos1));
+    for (cand_index = 0; cand_index < NUM_CANDS; cand_index = cand_index + 1) begin
+      cand_stream[cand_index] = bank_local_q[cand_bank_s2[cand_index*RSD_BANK_W+:RSD_BANK_W]] &
+          ~(&cand_chunk_s2[cand_index*RSD_CHUNK_W+:RSD_CHUNK_W]);
+    end
+    grant_keep[0]   = cand_keep_s2[pick0];
+    grant_keep[1]   = cand_keep_s2[pick1];
+    grant_stream[0] = cand_stream[pick0];
+    grant_stream[1] = cand_stream[pick1];
+    grant_more[0]   = |(mask0 & ~({{(RSD_CHUNK_COLS - 1) {1'b0}}, 1'b1} << pos0));
+    grant_more[1]   = |(mask1 & ~({{(RSD_CHUNK_COLS - 1) {1'b0}}, 1'b1} << pos1));
     case (cfg_row_policy)
       RSD_POLICY_OPEN: grant_ap = {RSD_NUM_SLOTS{1'b0}};
-      RSD_POLICY_ADAPTIVE: grant_ap = ~grant_keep & ~grant_more;
+      RSD_POLICY_ADAPTIVE: grant_ap = ~grant_keep & ~grant_more & ~grant_stream;
       default: grant_ap = {RSD_NUM_SLOTS{1'b1}};
     endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_local_q <= {NUM_CODES{1'b0}};
+    end else begin
+      if (found0 && grant_keep[0]) begin
+        bank_local_q[cand_bank_s2[pick0*RSD_BANK_W+:RSD_BANK_W]] <= 1'b1;
+      end
+      if (found1 && grant_keep[1]) begin
+        bank_local_q[cand_bank_s2[pick1*RSD_BANK_W+:RSD_BANK_W]] <= 1'b1;
+      end
+      if (sc_row_valid && (sc_row_cmd == RSD_CMD_ACT)) begin
+        bank_local_q[sc_row_bank] <= 1'b0;
+      end
+    end
   end
 
   // Port registers

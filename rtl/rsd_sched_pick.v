@@ -15,7 +15,6 @@ module rsd_sched_pick #(
     rd_act_s1,
     rd_pre_s1,
     rd_keep_s1,
-    rd_col_ok_s1,
     rd_ahead_s1,
     wr_issue_s1,
     wr_bank_s1,
@@ -26,7 +25,6 @@ module rsd_sched_pick #(
     wr_act_s1,
     wr_pre_s1,
     wr_keep_s1,
-    wr_col_ok_s1,
     wr_ahead_s1,
     idle_valid_s1,
     idle_bank_s1,
@@ -86,7 +84,6 @@ module rsd_sched_pick #(
   input wire [QUEUE_DEPTH-1:0] rd_act_s1;
   input wire [QUEUE_DEPTH-1:0] rd_pre_s1;
   input wire [QUEUE_DEPTH-1:0] rd_keep_s1;
-  input wire [RSD_NUM_SLOTS*QUEUE_DEPTH-1:0] rd_col_ok_s1;
   input wire [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rd_ahead_s1;
 
   // WRITE ENTRIES FROM STAGE 1
@@ -99,7 +96,6 @@ module rsd_sched_pick #(
   input wire [QUEUE_DEPTH-1:0] wr_act_s1;
   input wire [QUEUE_DEPTH-1:0] wr_pre_s1;
   input wire [QUEUE_DEPTH-1:0] wr_keep_s1;
-  input wire [RSD_NUM_SLOTS*QUEUE_DEPTH-1:0] wr_col_ok_s1;
   input wire [QUEUE_DEPTH*QUEUE_DEPTH-1:0] wr_ahead_s1;
 
   // IDLE ROW FROM STAGE 1
@@ -128,9 +124,11 @@ module rsd_sched_pick #(
   output reg [RSD_BANK_W-1:0] idle_bank_s2;
 
   genvar gentry;
-  genvar slot;
 
   // Packed entry fields
+  // A row-hit entry is a candidate whatever its bank timers say. Stage 3 checks
+  // the timers as they are in its own clock, so a candidate whose wait ends in
+  // between, after an ACT or a turnaround, goes out two clocks earlier.
   wire [QUEUE_DEPTH*COL_PACK_W-1:0] rd_col_pack;
   wire [QUEUE_DEPTH*COL_PACK_W-1:0] wr_col_pack;
   wire [QUEUE_DEPTH*ROW_PACK_W-1:0] rd_row_pack;
@@ -141,17 +139,10 @@ module rsd_sched_pick #(
   generate
     for (gentry = 0; gentry < QUEUE_DEPTH; gentry = gentry + 1) begin : g_pack
       localparam [ENTRY_W-1:0] NUMBER = gentry;
-      wire [RSD_NUM_SLOTS-1:0] rd_slots_ok;
-      wire [RSD_NUM_SLOTS-1:0] wr_slots_ok;
 
-      for (slot = 0; slot < RSD_NUM_SLOTS; slot = slot + 1) begin : g_slot
-        assign rd_slots_ok[slot] = rd_col_ok_s1[slot*QUEUE_DEPTH+gentry];
-        assign wr_slots_ok[slot] = wr_col_ok_s1[slot*QUEUE_DEPTH+gentry];
-      end
-
-      assign rd_col_ready[gentry] = rd_hit_s1[gentry] & (|rd_slots_ok) &
+      assign rd_col_ready[gentry] = rd_hit_s1[gentry] &
           (|rd_issue_s1[gentry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS]);
-      assign wr_col_ready[gentry] = wr_hit_s1[gentry] & (|wr_slots_ok) &
+      assign wr_col_ready[gentry] = wr_hit_s1[gentry] &
           (|wr_issue_s1[gentry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS]);
 
       assign rd_col_pack[gentry*COL_PACK_W+:COL_PACK_W] = {

@@ -27,10 +27,10 @@ module rsd_sched_state #(
     bk_open,
     bk_act_ok,
     bk_pre_ok,
-    bk_rd_ok,
-    bk_wr_ok,
     sc_col_valid,
     sc_col_bank,
+    port_rd_mask,
+    port_wr_mask,
     rd_issue_s1,
     rd_bank_s1,
     rd_row_s1,
@@ -41,7 +41,6 @@ module rsd_sched_state #(
     rd_pre_s1,
     rd_alive_s1,
     rd_keep_s1,
-    rd_col_ok_s1,
     rd_ahead_s1,
     wr_issue_s1,
     wr_bank_s1,
@@ -53,7 +52,6 @@ module rsd_sched_state #(
     wr_pre_s1,
     wr_alive_s1,
     wr_keep_s1,
-    wr_col_ok_s1,
     wr_ahead_s1,
     idle_valid_s1,
     idle_bank_s1
@@ -90,12 +88,12 @@ module rsd_sched_state #(
   input wire [NUM_BANKS-1:0] bk_open;
   input wire [NUM_BANKS-1:0] bk_act_ok;
   input wire [NUM_BANKS-1:0] bk_pre_ok;
-  input wire [RSD_NUM_SLOTS*NUM_BANKS-1:0] bk_rd_ok;
-  input wire [RSD_NUM_SLOTS*NUM_BANKS-1:0] bk_wr_ok;
 
   // COLUMN COMMANDS ON THE PORT
   input wire [RSD_NUM_SLOTS-1:0] sc_col_valid;
   input wire [RSD_NUM_SLOTS*RSD_BANK_W-1:0] sc_col_bank;
+  input wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] port_rd_mask;  // columns on the port
+  input wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] port_wr_mask;
 
   // READ ENTRIES
   output reg [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rd_issue_s1;
@@ -108,7 +106,6 @@ module rsd_sched_state #(
   output reg [QUEUE_DEPTH-1:0] rd_pre_s1;  // needs a PRE that is legal
   output reg [QUEUE_DEPTH-1:0] rd_alive_s1;  // issuable and not held off by a write hit
   output reg [QUEUE_DEPTH-1:0] rd_keep_s1;  // another entry hits the same row
-  output reg [RSD_NUM_SLOTS*QUEUE_DEPTH-1:0] rd_col_ok_s1;  // [slot*QUEUE_DEPTH+entry]
   output reg [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rd_ahead_s1;  // [i*QUEUE_DEPTH+j]: j goes first
 
   // WRITE ENTRIES
@@ -122,7 +119,6 @@ module rsd_sched_state #(
   output reg [QUEUE_DEPTH-1:0] wr_pre_s1;
   output reg [QUEUE_DEPTH-1:0] wr_alive_s1;
   output reg [QUEUE_DEPTH-1:0] wr_keep_s1;
-  output reg [RSD_NUM_SLOTS*QUEUE_DEPTH-1:0] wr_col_ok_s1;
   output reg [QUEUE_DEPTH*QUEUE_DEPTH-1:0] wr_ahead_s1;
 
   // IDLE ROW TO CLOSE
@@ -133,24 +129,10 @@ module rsd_sched_state #(
   wire [NUM_CODES-1:0] open_pad;
   wire [NUM_CODES-1:0] act_ok_pad;
   wire [NUM_CODES-1:0] pre_ok_pad;
-  wire [RSD_NUM_SLOTS*NUM_CODES-1:0] rd_ok_pad;
-  wire [RSD_NUM_SLOTS*NUM_CODES-1:0] wr_ok_pad;
 
   assign open_pad   = {{(NUM_CODES - NUM_BANKS) {1'b0}}, bk_open};
   assign act_ok_pad = {{(NUM_CODES - NUM_BANKS) {1'b0}}, bk_act_ok};
   assign pre_ok_pad = {{(NUM_CODES - NUM_BANKS) {1'b0}}, bk_pre_ok};
-
-  genvar slot;
-  generate
-    for (slot = 0; slot < RSD_NUM_SLOTS; slot = slot + 1) begin : g_slot_pad
-      assign rd_ok_pad[slot*NUM_CODES+:NUM_CODES] = {
-        {(NUM_CODES - NUM_BANKS) {1'b0}}, bk_rd_ok[slot*NUM_BANKS+:NUM_BANKS]
-      };
-      assign wr_ok_pad[slot*NUM_CODES+:NUM_CODES] = {
-        {(NUM_CODES - NUM_BANKS) {1'b0}}, bk_wr_ok[slot*NUM_BANKS+:NUM_BANKS]
-      };
-    end
-  endgenerate
 
   // Issuable entries
   wire [QUEUE_DEPTH-1:0] rd_issue_any;
@@ -264,15 +246,12 @@ module rsd_sched_state #(
   reg [QUEUE_DEPTH-1:0] rd_pre_d;
   reg [QUEUE_DEPTH-1:0] rd_alive_d;
   reg [QUEUE_DEPTH-1:0] rd_keep_d;
-  reg [RSD_NUM_SLOTS*QUEUE_DEPTH-1:0] rd_col_ok_d;
   reg [QUEUE_DEPTH-1:0] wr_act_d;
   reg [QUEUE_DEPTH-1:0] wr_pre_d;
   reg [QUEUE_DEPTH-1:0] wr_alive_d;
   reg [QUEUE_DEPTH-1:0] wr_keep_d;
-  reg [RSD_NUM_SLOTS*QUEUE_DEPTH-1:0] wr_col_ok_d;
   reg [RSD_BANK_W-1:0] rd_code;
   reg [RSD_BANK_W-1:0] wr_code;
-  integer slot_index;
   integer entry_index;
 
   always @* begin
@@ -295,11 +274,6 @@ module rsd_sched_state #(
           ~(bank_rd_hit[wr_code] | bank_wr_hit[wr_code]));
       wr_alive_d[entry_index] = wr_issue_any[entry_index] & (rq_wr_hit[entry_index] | ~bank_rd_hit[wr_code]);
       wr_keep_d[entry_index] = bank_keep[wr_code];
-
-      for (slot_index = 0; slot_index < RSD_NUM_SLOTS; slot_index = slot_index + 1) begin
-        rd_col_ok_d[slot_index*QUEUE_DEPTH+entry_index] = rd_ok_pad[{slot_index[0], rd_code}];
-        wr_col_ok_d[slot_index*QUEUE_DEPTH+entry_index] = wr_ok_pad[{slot_index[0], wr_code}];
-      end
     end
   end
 
@@ -346,7 +320,6 @@ module rsd_sched_state #(
       rd_pre_s1     <= {QUEUE_DEPTH{1'b0}};
       rd_alive_s1   <= {QUEUE_DEPTH{1'b0}};
       rd_keep_s1    <= {QUEUE_DEPTH{1'b0}};
-      rd_col_ok_s1  <= {(RSD_NUM_SLOTS * QUEUE_DEPTH) {1'b0}};
       rd_ahead_s1   <= {(QUEUE_DEPTH * QUEUE_DEPTH) {1'b0}};
       wr_issue_s1   <= {(QUEUE_DEPTH * RSD_CHUNK_COLS) {1'b0}};
       wr_bank_s1    <= {(QUEUE_DEPTH * RSD_BANK_W) {1'b0}};
@@ -358,13 +331,12 @@ module rsd_sched_state #(
       wr_pre_s1     <= {QUEUE_DEPTH{1'b0}};
       wr_alive_s1   <= {QUEUE_DEPTH{1'b0}};
       wr_keep_s1    <= {QUEUE_DEPTH{1'b0}};
-      wr_col_ok_s1  <= {(RSD_NUM_SLOTS * QUEUE_DEPTH) {1'b0}};
       wr_ahead_s1   <= {(QUEUE_DEPTH * QUEUE_DEPTH) {1'b0}};
       idle_q        <= {(NUM_BANKS * RSD_TIMER_W) {1'b0}};
       idle_valid_s1 <= 1'b0;
       idle_bank_s1  <= {RSD_BANK_W{1'b0}};
     end else begin
-      rd_issue_s1   <= rq_rd_issue;
+      rd_issue_s1   <= rq_rd_issue & ~port_rd_mask;
       rd_bank_s1    <= rq_rd_bank;
       rd_row_s1     <= rq_rd_row;
       rd_chunk_s1   <= rq_rd_chunk;
@@ -374,9 +346,8 @@ module rsd_sched_state #(
       rd_pre_s1     <= rd_pre_d;
       rd_alive_s1   <= rd_alive_d;
       rd_keep_s1    <= rd_keep_d;
-      rd_col_ok_s1  <= rd_col_ok_d;
       rd_ahead_s1   <= rd_ahead_d;
-      wr_issue_s1   <= rq_wr_issue;
+      wr_issue_s1   <= rq_wr_issue & ~port_wr_mask;
       wr_bank_s1    <= rq_wr_bank;
       wr_row_s1     <= rq_wr_row;
       wr_chunk_s1   <= rq_wr_chunk;
@@ -386,7 +357,6 @@ module rsd_sched_state #(
       wr_pre_s1     <= wr_pre_d;
       wr_alive_s1   <= wr_alive_d;
       wr_keep_s1    <= wr_keep_d;
-      wr_col_ok_s1  <= wr_col_ok_d;
       wr_ahead_s1   <= wr_ahead_d;
       idle_q        <= idle_next;
       idle_valid_s1 <= idle_found;

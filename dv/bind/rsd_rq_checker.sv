@@ -52,6 +52,10 @@ module rsd_rq_checker #(
     input logic [QUEUE_DEPTH*4-1:0] rq_wr_issue,
     input logic [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rq_rd_older,
     input logic [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rq_wr_older,
+    input logic pc_age_hold,
+    input logic [13:0] cfg_urgent_age,
+    input logic [QUEUE_DEPTH-1:0] rq_rd_urgent,
+    input logic [QUEUE_DEPTH-1:0] rq_wr_urgent,
     input logic [1:0] sc_col_valid,
     input logic [1:0] sc_col_write,
     input logic [2*$clog2(QUEUE_DEPTH)-1:0] sc_col_entry,
@@ -294,6 +298,14 @@ module rsd_rq_checker #(
   a_age_matrix :
   assert property (@(posedge clk) disable iff (!rst_n) !age_matrix_bad);
 
+  // AGE HOLD
+  // Urgency is registered from the age, so a hold shows two clocks later. An entry allocated under
+  // the hold starts at age 0, which is urgent only for a zero threshold.
+  a_hold_no_new_urgent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(pc_age_hold, 2) && $past(cfg_urgent_age) == $past(cfg_urgent_age, 2) && $past(cfg_urgent_age) != '0
+      |-> (rq_rd_urgent & ~$past(rq_rd_urgent)) == '0 && (rq_wr_urgent & ~$past(rq_wr_urgent)) == '0);
+
   // WRITE DATA AND RETURN TAGS
   for (genvar slot = 0; slot < 2; slot++) begin : g_slot
     a_wdata_latency :
@@ -369,6 +381,10 @@ bind rsd_rq rsd_rq_checker #(
     .rq_wr_issue(rq_wr_issue),
     .rq_rd_older(rq_rd_older),
     .rq_wr_older(rq_wr_older),
+    .pc_age_hold(pc_age_hold),
+    .cfg_urgent_age(cfg_urgent_age),
+    .rq_rd_urgent(rq_rd_urgent),
+    .rq_wr_urgent(rq_wr_urgent),
     .sc_col_valid(sc_col_valid),
     .sc_col_write(sc_col_write),
     .sc_col_entry(sc_col_entry),

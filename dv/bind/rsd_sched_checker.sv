@@ -197,10 +197,18 @@ module rsd_sched_checker #(
     return count;
   endfunction
 
+  // Stage 1 leaves out the write columns on the port.
+  logic [QUEUE_DEPTH*4-1:0] wr_port;
+  always_comb begin
+    wr_port = '0;
+    for (int s = 0; s < 2; s++)
+      if (sc_col_valid[s] && sc_col_write[s]) wr_port[sc_col_entry[s*ENTRY_W+:ENTRY_W]*4+sc_col_pos[s*2+:2]] = 1'b1;
+  end
+
   logic [QUEUE_DEPTH*4-1:0] wr_issue_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) wr_issue_q <= '0;
-    else wr_issue_q <= rq_wr_issue;
+    else wr_issue_q <= rq_wr_issue & ~wr_port;
   end
 
   int write_count;

@@ -1382,16 +1382,32 @@ module rsd_ctrl_tests #(
       for (int n = 0; n < rsd_regs_num_counters(); n++) reg_read(rsd_regs_counter(pc, rsd_regs_counter_index(n)), values[pc][n]);
   endtask
 
-  // Compare with the device model and the port monitor. A refresh can land between the register read and the
-  // model read, so PRE, REFPB and REFAB may trail the model by one.
+  // Device model counts of PRE, REFPB and REFAB, which go on while the channel is idle
+  function automatic longint unsigned idle_count(input int pc, input int n);
+    case (n)
+      3: return tb_top.u_phy.precharges(pc) + tb_top.u_phy.precharge_alls(pc);
+      4: return tb_top.u_phy.refreshes_per_bank(pc);
+      5: return tb_top.u_phy.refreshes_all_bank(pc);
+      default: return 0;
+    endcase
+  endfunction
+
+  // Compare with the device model and the port monitor. Refresh goes on while the counters are read, so PRE,
+  // REFPB and REFAB are compared with the model as it was right after their own read. A command can still land
+  // between the two, so they may trail the model by one.
   task automatic compare_counters(input string what);
     logic [31:0] values[NUM_PC][12];
     longint unsigned expected;
-    read_counters(values);
+    longint unsigned at_read[NUM_PC][12];
+    for (int pc = 0; pc < NUM_PC; pc++)
+      for (int n = 0; n < rsd_regs_num_counters(); n++) begin
+        reg_read(rsd_regs_counter(pc, rsd_regs_counter_index(n)), values[pc][n]);
+        at_read[pc][n] = idle_count(pc, n);
+      end
     for (int pc = 0; pc < NUM_PC; pc++) begin
-      longint unsigned refpb_now = tb_top.u_phy.refreshes_per_bank(pc);
-      longint unsigned refab_now = tb_top.u_phy.refreshes_all_bank(pc);
-      longint unsigned pre_now = tb_top.u_phy.precharges(pc) + tb_top.u_phy.precharge_alls(pc);
+      longint unsigned pre_now = at_read[pc][3];
+      longint unsigned refpb_now = at_read[pc][4];
+      longint unsigned refab_now = at_read[pc][5];
       if (values[pc][0] != tb_top.u_phy.reads(pc))
         fail("ctrl", $sformatf("%s PC%0d READS %0d, device %0d", what, pc, values[pc][0], tb_top.u_phy.reads(pc)));
       if (values[pc][1] != tb_top.u_phy.writes(pc))

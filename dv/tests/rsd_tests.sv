@@ -615,6 +615,439 @@ module rsd_tests #(
     require_checked(128 * 2 * 24 * 3);
   endtask
 
+  // REGISTERS AND SPECIFICATION FIGURES
+  localparam logic [11:0] REG_SR_IDLE = 12'h0C4;
+  localparam logic [11:0] REG_RMW_RESERVE = 12'h0D0;
+  localparam int CTRL_SR_REQ = 1;
+  localparam int STATUS_PC0_IN_SR = 3;
+  localparam int STATUS_PC1_IN_SR = 4;
+  localparam int ERROR_DEBT_LIMIT = 1;
+  localparam int ERROR_AGE_CAP = 2;
+  localparam int ERROR_UPDATE_LONG = 3;
+  localparam int COUNTER_RMWS = 9;
+  localparam int AGE_CAP_CLOCKS = 4096;  // AGE_CAP reset value
+  localparam int TXS_CLOCKS = 144;  // 360 ns
+  localparam int CMD_SRE = 6;
+  localparam int CMD_SRX = 7;
+  localparam logic [14:0] MASK_RESET[5] = '{15'h0421, 15'h0842, 15'h1084, 15'h2108, 15'h4210};
+
+  // Chunk address of a place in the DRAM under the reset hash masks.
+  function automatic logic [31:0] chunk_address(input int sid, input int pc, input int bg, input int ba, input int row,
+                                                input int position);
+    logic [14:0] r = 15'(row);
+    logic [31:0] a = '0;
+    a[31:30] = 2'(sid);
+    a[29:15] = r;
+    a[12:10] = 3'(position);
+    a[7] = pc[0] ^ (^(r & MASK_RESET[0]));
+    a[8] = bg[0] ^ (^(r & MASK_RESET[1]));
+    a[9] = bg[1] ^ (^(r & MASK_RESET[2]));
+    a[13] = ba[0] ^ (^(r & MASK_RESET[3]));
+    a[14] = ba[1] ^ (^(r & MASK_RESET[4]));
+    return a;
+  endfunction
+
+  function automatic logic [31:0] random_chunk_in(input int pc, input int row_first, input int rows);
+    return chunk_address($urandom_range(NUM_SIDS - 1), pc, $urandom_range(3), $urandom_range(3),
+                         row_first + $urandom_range(rows - 1), $urandom_range(7));
+  endfunction
+
+  task automatic reg_write(input logic [11:0] offset, input logic [31:0] data);
+    bit slverr;
+    tb_top.u_apb.apb_write(offset, data, 4'hf, slverr);
+    if (slverr) fail("tests", $sformatf("PSLVERR writing %08x to 0x%03x", data, offset));
+  endtask
+
+  task automatic reg_read(input logic [11:0] offset, output logic [31:0] data);
+    bit slverr;
+    tb_top.u_apb.apb_read(offset, data, slverr);
+    if (slverr) fail("tests", $sformatf("PSLVERR reading 0x%03x", offset));
+  endtask
+
+  task automatic expect_no_errors(input string when);
+    logic [31:0] data;
+    reg_read(tb_top.REG_ERROR, data);
+    if (data[ERROR_AGE_CAP]) fail("tests", $sformatf("ERROR.AGE_CAP set %s", when));
+    if (data[ERROR_DEBT_LIMIT]) fail("tests", $sformatf("ERROR.DEBT_LIMIT set %s", when));
+    if (data[ERROR_UPDATE_LONG]) fail("tests", $sformatf("ERROR.UPDATE_LONG set %s", when));
+  endtask
+
+  function automatic logic [11:0] counter_offset(input int pc, input int n);
+    return 12'h200 + 12'(pc * 'h40) + 12'(4 * n);
+  endfunction
+
+  // PORT MONITOR
+  // Waits from AR handshake to RLAST, AR channel use, and self-refresh
+  // commands on the row slot.
+  longint unsigned read_ar_clock[256][$];
+  int worst_read_wait = 0;
+  longint unsigned ar_valid_clocks = 0;
+  longint unsigned ar_stall_clocks = 0;
+  longint unsigned sre_clocks[2][$];
+  longint unsigned srx_clocks[2][$];
+  longint unsigned last_column_clock[2] = '{0, 0};
+
+  always @(posedge tb_top.clk) begin
+    if (!tb_top.rst_n) begin
+      for (int id = 0; id < 256; id++) read_ar_clock[id].delete();
+    end else begin
+      if (tb_top.s_axi_arvalid) ar_valid_clocks++;
+      if (tb_top.s_axi_arvalid && !tb_top.s_axi_arready) ar_stall_clocks++;
+      if (tb_top.s_axi_arvalid && tb_top.s_axi_arready) read_ar_clock[tb_top.s_axi_arid].push_back(cycle);
+      if (tb_top.s_axi_rvalid && tb_top.s_axi_rready && tb_top.s_axi_rlast && read_ar_clock[tb_top.s_axi_rid].size() > 0)
+      begin
+        automatic int waited = int'(cycle - read_ar_clock[tb_top.s_axi_rid].pop_front());
+        if (waited > worst_read_wait) worst_read_wait = waited;
+      end
+      for (int pc = 0; pc < 2; pc++) begin
+        if (tb_top.phy_col_valid[pc*2+:2] != 2'b00) last_column_clock[pc] = cycle;
+        if (tb_top.phy_row_valid[pc] && tb_top.phy_row_cmd[pc*3+:3] == 3'(CMD_SRE)) sre_clocks[pc].push_back(cycle);
+        if (tb_top.phy_row_valid[pc] && tb_top.phy_row_cmd[pc*3+:3] == 3'(CMD_SRX)) srx_clocks[pc].push_back(cycle);
+      end
+    end
+  end
+
+  function automatic longint first_after(input longint unsigned events[$], input longint unsigned from);
+    foreach (events[i]) if (events[i] >= from) return longint'(events[i]);
+    return -1;
+  endfunction
+
+  // USE CASE 3: GATHER
+  // Uniform random 32-byte reads over every mapped byte, one AR each, from
+  // all 256 IDs, with RREADY always high. One AR per clock is 25% of peak, so
+  // the test also reports the ACT rate reached per pseudo-channel, against
+  // the 0.6 per clock that 30% needs, and which side held the throughput.
+  task automatic test_gather();
+    longint unsigned window, reads_at_start, ar_at_start, valid_at_start, stall_at_start;
+    real throughput, ar_rate, valid_share, stall_share, act_rate[2];
+    string limit;
+    if (!$value$plusargs("WINDOW=%d", window)) window = 100000;
+    start();
+    fork
+      forever begin
+        logic [31:0] address;
+        while (tb_top.u_axi.ar_queue.size() > 16) @(posedge tb_top.clk);
+        address = mapped_base($urandom_range(NUM_SIDS - 1)) | ($urandom & 32'h3fff_ffe0);
+        issue_read($urandom_range(255), column(address, 0));
+      end
+      begin
+        clocks(5000);
+        tb_top.u_phy.clear_counters();
+        worst_read_wait = 0;
+        reads_at_start = tb_top.u_axi.r_last_count;
+        ar_at_start = tb_top.u_axi.ar_count;
+        valid_at_start = ar_valid_clocks;
+        stall_at_start = ar_stall_clocks;
+        clocks(int'(window));
+        throughput = 100.0 * 32.0 * real'(tb_top.u_axi.r_last_count - reads_at_start) / (128.0 * real'(window));
+        ar_rate = real'(tb_top.u_axi.ar_count - ar_at_start) / real'(window);
+        valid_share = 100.0 * real'(ar_valid_clocks - valid_at_start) / real'(window);
+        stall_share = 100.0 * real'(ar_stall_clocks - stall_at_start) / real'(window);
+        for (int pc = 0; pc < 2; pc++) act_rate[pc] = tb_top.u_phy.activate_rate(pc);
+      end
+    join_any
+    disable fork;
+
+    // One AR per clock with ARREADY almost never low means the port held it.
+    limit = (stall_share < 1.0) ? "AR port" : "DRAM side";
+    $display("MEASURE gather_throughput %0.2f target 30", throughput);
+    $display("MEASURE gather_act_rate pc0 %0.3f pc1 %0.3f per clock, 0.6 needed for 30", act_rate[0], act_rate[1]);
+    $display("MEASURE gather_ar_port accepted %0.3f per clock, ARVALID %0.2f%% ARREADY low %0.2f%% of clocks", ar_rate,
+             valid_share, stall_share);
+    $display("MEASURE gather_limit %s", limit);
+    if (valid_share < 99.0) fail("tests", $sformatf("ARVALID high in only %0.2f%% of the window", valid_share));
+    if (throughput < 30.0) fail("tests", $sformatf("gather throughput %0.2f%% below 30%%, limited by the %s", throughput,
+                                                   limit));
+    wait_idle();
+    $display("MEASURE gather_worst_read_wait %0d clocks cap %0d", worst_read_wait, AGE_CAP_CLOCKS);
+    if (worst_read_wait > AGE_CAP_CLOCKS)
+      fail("tests", $sformatf("a read waited %0d clocks from AR to RLAST, over the age cap", worst_read_wait));
+    expect_no_errors("after gather traffic");
+    require_checked(32 * 1000);
+  endtask
+
+  // FULL QUEUES OF PARTIAL WRITES
+  // Partial writes to distinct columns of PC0, each followed by a read of its
+  // column from another ID, fill both queues of PC0. With R held, the reads
+  // keep their entries, so every write must still reach the DRAM through the
+  // reserved read entries. A last round fills the read queue with unrelated
+  // reads first and mixes whole writes in.
+  task automatic partial_column_write(input int id, input logic [31:0] address, input bit whole);
+    logic [1023:0] data[$];
+    logic [127:0] strb[$];
+    logic [1023:0] d;
+    logic [127:0] s = '0;
+    for (int word = 0; word < 32; word++) d[word*32+:32] = $urandom;
+    for (int lane = 0; lane < 32; lane++) s[address[6:5]*32+lane] = whole || (lane < 16);
+    data.push_back(d);
+    strb.push_back(s);
+    tb_top.u_axi.write(id, address, 0, 5, INCR, data, strb);
+  endtask
+
+  task automatic test_partial_full();
+    int count = 2 * QUEUE_DEPTH;
+    logic [31:0] written[$];
+    logic [31:0] data;
+    longint unsigned rmws_before, wr_before, partials = 0, waited;
+    int backlog, backlog_max;
+    start();
+    reg_read(counter_offset(0, COUNTER_RMWS), data);
+    rmws_before = data;
+    for (int round = 0; round < 4; round++) begin
+      bit hold = (round != 2);
+      int expected_wr = 0;
+      reg_write(REG_RMW_RESERVE, (round == 1) ? 1 : 2);
+      tb_top.u_axi.hold_r = hold;
+      written.delete();
+      wr_before = tb_top.u_phy.writes(0);
+      if (round == 3) begin
+        for (int i = 0; i < QUEUE_DEPTH; i++)
+          issue_read(200 + i % 8, chunk(chunk_address(0, 0, i % 4, 3, 3000 + i, i % 8)));
+        clocks(200);
+      end
+      backlog_max = 0;
+      fork
+        for (int i = 0; i < count; i++) begin
+          logic [31:0] address = column(chunk_address(0, 0, i % 4, (i / 4) % 3, 2000 + round * 100 + i, i % 8), i % 4)
+              .addr;
+          bit whole = (round == 3) && (i % 3 != 0);
+          partial_column_write(i % 16, address, whole);
+          if (round != 3) issue_read(16 + i % 16, column(address, 0));
+          written.push_back(address);
+          expected_wr++;
+          if (!whole) partials++;
+        end
+        begin
+          waited = 0;
+          while (tb_top.u_phy.writes(0) - wr_before < expected_wr && waited < 40000) begin
+            @(posedge tb_top.clk);
+            backlog = int'(tb_top.u_axi.aw_count - tb_top.u_axi.b_count);
+            if (backlog > backlog_max) backlog_max = backlog;
+            waited++;
+          end
+        end
+      join
+      $display("MEASURE partial_full round %0d WR %0d of %0d in %0d clocks, R held %0d, AW without B at most %0d", round,
+               tb_top.u_phy.writes(0) - wr_before, expected_wr, waited, hold, backlog_max);
+      if (tb_top.u_phy.writes(0) - wr_before < expected_wr)
+        fail("tests", $sformatf("round %0d: %0d of %0d WR reached the port in %0d clocks with R %s", round,
+                                tb_top.u_phy.writes(0) - wr_before, expected_wr, waited, hold ? "held" : "free"));
+      if (backlog_max < QUEUE_DEPTH / 2)
+        fail("tests", $sformatf("round %0d: at most %0d writes waited for B, so the write queue never filled", round,
+                                backlog_max));
+      tb_top.u_axi.hold_r = 0;
+      wait_idle();
+      foreach (written[i]) issue_read(40 + i % 16, column(written[i], 0));
+      wait_idle();
+    end
+    reg_read(counter_offset(0, COUNTER_RMWS), data);
+    $display("MEASURE partial_full rmws %0d partial writes %0d", data - rmws_before, partials);
+    if (data - rmws_before < partials)
+      fail("tests", $sformatf("RMWS counted %0d for %0d partial writes", data - rmws_before, partials));
+    expect_no_errors("after full queues of partial writes");
+    require_checked(count * 4 * 32 * 2);
+  endtask
+
+  // SELF-REFRESH RACES
+  // The idle timeout puts a pseudo-channel into self-refresh, and the entry
+  // pays refresh debt before its SRE. A first round finds the clock of the
+  // SRE after the last column command, and later rounds present a read and a
+  // write at offsets swept from the timeout to past that SRE, so they arrive
+  // during the entry or in self-refresh. Each wakes the channel, and a second
+  // pair arrives a swept number of clocks after its SRX, most of them inside
+  // tXS.
+  task automatic settle_channel(input int pc, input logic [31:0] address, output longint unsigned mark);
+    longint unsigned writes_before = tb_top.u_phy.writes(pc);
+    longint unsigned deadline;
+    issue_write(1, chunk(address));
+    wait_idle();
+    deadline = cycle + 5000;
+    while (tb_top.u_phy.writes(pc) < writes_before + 4 && cycle < deadline) @(posedge tb_top.clk);
+    if (tb_top.u_phy.writes(pc) < writes_before + 4) fail("tests", $sformatf("PC%0d write not issued in 5000 clocks", pc));
+    while (cycle < last_column_clock[pc] + 32) @(posedge tb_top.clk);
+    mark = last_column_clock[pc];
+  endtask
+
+  task automatic test_sr_race();
+    int idle = 200;
+    int rounds = 48;
+    int entry_clock = -1, offset;
+    int in_entry = 0, entry_completed = 0, in_self_refresh = 0, in_exit = 0;
+    longint unsigned mark, arrival;
+    longint sre, srx;
+    logic [31:0] address, touched[$];
+    logic [31:0] data;
+    start();
+    reg_write(REG_SR_IDLE, idle);
+
+    // Calibration
+    address = random_chunk_in(0, 100, 4000);
+    touched.push_back(address);
+    settle_channel(0, address, mark);
+    while (first_after(sre_clocks[0], mark) < 0 && cycle < mark + idle + 20000) @(posedge tb_top.clk);
+    sre = first_after(sre_clocks[0], mark);
+    if (sre < 0) begin
+      fail("tests", $sformatf("no SRE on PC0 within %0d clocks of idle with SR_IDLE %0d", idle + 20000, idle));
+      return;
+    end
+    entry_clock = int'(sre - longint'(mark));
+    $display("MEASURE sr_race SRE %0d clocks after the last column command, SR_IDLE %0d", entry_clock, idle);
+
+    for (int round = 0; round < rounds; round++) begin
+      int pc = round % 2;
+      int waited = 0;
+      address = random_chunk_in(pc, 100, 4000);
+      touched.push_back(address);
+      settle_channel(pc, address, mark);
+
+      // Entry race
+      offset = idle + (entry_clock + 100 - idle) * round / rounds;
+      if (cycle < mark + offset) clocks(int'(mark + offset - cycle));
+      address = random_chunk_in(pc, 100, 4000);
+      issue_read(2, chunk(address));
+      issue_write(3, chunk(random_chunk_in(pc, 100, 4000)));
+      touched.push_back(address);
+      while (tb_top.u_axi.ar_queue.size() > 0) @(posedge tb_top.clk);
+      arrival = cycle;
+      while (first_after(srx_clocks[pc], arrival) < 0 && waited < 2000) begin
+        @(posedge tb_top.clk);
+        waited++;
+      end
+      sre = first_after(sre_clocks[pc], mark);
+      srx = first_after(srx_clocks[pc], arrival);
+      if (arrival > mark + idle + 16 && (sre < 0 || sre >= longint'(arrival))) begin
+        in_entry++;
+        if (sre >= 0) entry_completed++;
+      end
+      if (sre >= 0 && sre < longint'(arrival)) in_self_refresh++;
+      note("tests", $sformatf("round %0d PC%0d: request %0d clocks after idle, SRE at %0d, SRX at %0d", round, pc,
+                              arrival - mark, (sre < 0) ? -1 : sre - longint'(mark),
+                              (srx < 0) ? -1 : srx - longint'(mark)));
+      if (sre >= 0 && srx < 0) fail("tests", $sformatf("PC%0d issued no SRX within 2000 clocks of a request", pc));
+
+      // Exit race
+      if (srx >= 0) begin
+        offset = (round * 7) % (TXS_CLOCKS + 8);
+        if (longint'(cycle) < srx + longint'(offset)) clocks(int'(srx + longint'(offset) - longint'(cycle)));
+        address = random_chunk_in(pc, 100, 4000);
+        issue_read(4, chunk(address));
+        issue_write(5, chunk(random_chunk_in(pc, 100, 4000)));
+        touched.push_back(address);
+        while (tb_top.u_axi.ar_queue.size() > 0) @(posedge tb_top.clk);
+        if (longint'(cycle) - srx <= longint'(TXS_CLOCKS)) in_exit++;
+      end
+      wait_idle();
+    end
+    $display("MEASURE sr_race rounds %0d in_entry %0d (SRE issued after %0d) in_self_refresh %0d in_txs %0d", rounds,
+             in_entry, entry_completed, in_self_refresh, in_exit);
+    if (in_entry == 0) fail("tests", "no request arrived between the idle timeout and an SRE");
+    if (in_self_refresh == 0) fail("tests", "no request arrived while its pseudo-channel was in self-refresh");
+    if (in_exit == 0) fail("tests", "no request arrived inside tXS");
+
+    // Everything written reads back after its B.
+    reg_write(REG_SR_IDLE, 0);
+    foreach (touched[i]) issue_read(6 + i % 8, chunk(touched[i]));
+    wait_idle();
+    reg_read(tb_top.REG_STATUS, data);
+    if (data[STATUS_PC0_IN_SR] || data[STATUS_PC1_IN_SR])
+      fail("tests", $sformatf("STATUS %08x shows self-refresh after the last request", data));
+    expect_no_errors("after the self-refresh races");
+    require_checked(rounds * 2 * 128);
+  endtask
+
+  // ACCESS IN THE FIRST CLOCK AFTER EACH RESET
+  // A reset in mid-traffic and a reset during self-refresh, each with a read
+  // and a write presented on AXI and an APB read in the first clock after
+  // the release. A reset during self-refresh needs a DRAM reset from the PHY,
+  // so the device model powers up again and only fresh addresses are used
+  // after it.
+  task automatic reset_presenting(input int clocks_low, input logic [31:0] read_address, input logic [31:0] write_address,
+                                  input bit dram_reset);
+    logic [31:0] data, expected;
+    longint unsigned ar_before, aw_before, w_before;
+    bit slverr;
+    #(tb_top.CLOCK_PS / 4);
+    tb_top.rst_n = 1'b0;
+    tb_top.u_axi.flush();
+    rsd_model_reset(longint'(tb_top.u_scoreboard.clock_count));
+    repeat (clocks_low) @(posedge tb_top.clk);
+    if (dram_reset) begin
+      tb_top.u_phy.g_pc[0].u_dev.device.power_up();
+      tb_top.u_phy.g_pc[1].u_dev.device.power_up();
+      tb_top.u_phy.g_pc[0].u_dev.device.stop_refresh();
+      tb_top.u_phy.g_pc[1].u_dev.device.stop_refresh();
+    end
+    tb_top.u_axi.hold_r = 0;
+    tb_top.u_axi.hold_b = 0;
+    issue_read(5, chunk(read_address));
+    issue_write(6, chunk(write_address));
+    ar_before = tb_top.u_axi.ar_count;
+    aw_before = tb_top.u_axi.aw_count;
+    w_before = tb_top.u_axi.w_count;
+    @(negedge tb_top.clk);
+    tb_top.rst_n = 1'b1;
+
+    tb_top.u_apb.apb_read(tb_top.REG_CONFIG, data, slverr);
+    expected = (32'd15 << 20) | (32'd8 << 16) | (32'(QUEUE_DEPTH) << 8) | 32'(NUM_BANKS);
+    if (slverr || data != expected)
+      fail("tests", $sformatf("CONFIG %08x slverr %0d in the first clock after reset, expected %08x", data, slverr,
+                              expected));
+    tb_top.u_apb.apb_read(tb_top.REG_STATUS, data, slverr);
+    if (slverr || data != 0) fail("tests", $sformatf("STATUS %08x slverr %0d after reset, expected 0", data, slverr));
+    clocks(200);
+    if (tb_top.s_axi_arvalid !== 1'b1 || tb_top.s_axi_awvalid !== 1'b1)
+      fail("tests", "the AXI requests of the first clock are no longer presented");
+    if (tb_top.u_axi.ar_count != ar_before || tb_top.u_axi.aw_count != aw_before || tb_top.u_axi.w_count != w_before)
+      fail("tests", "AXI accepted a transfer after reset before INIT_START");
+    tb_top.init_controller();
+    wait_idle();
+    issue_read(7, chunk(write_address));
+    wait_idle();
+  endtask
+
+  task automatic test_reset_first();
+    logic [31:0] base = mapped_base(0) + 32'h0030_0000;
+    logic [31:0] fresh = mapped_base(NUM_SIDS - 1) + 32'h2000_0000;
+    logic [31:0] data;
+    start();
+    tb_top.u_axi.r_ready_pct = 70;
+    tb_top.u_axi.b_ready_pct = 70;
+
+    // MID-TRAFFIC, THREE TIMES
+    for (int i = 0; i < 32; i++) issue_write(i, chunk(base + 32'h8000 + i * 128));
+    wait_idle();
+    clocks(21000);
+    for (int round = 0; round < 3; round++) begin
+      fork
+        random_traffic(3000, base, 32768, 15, 50, 64);
+        clocks(800 + $urandom_range(1200));
+      join_any
+      disable fork;
+      reset_presenting(4 + round * 3, base + 32'h8000 + round * 128, base + 32'h9000 + round * 128, 0);
+      for (int i = 0; i < 32; i++) issue_read(i, chunk(base + 32'h8000 + i * 128));
+      random_traffic(300, base, 32768, 15, 50, 64);
+      wait_idle();
+    end
+
+    // DURING SELF-REFRESH
+    reg_read(tb_top.REG_CTRL, data);
+    reg_write(tb_top.REG_CTRL, data | (32'd1 << CTRL_SR_REQ));
+    for (int waited = 0; waited < 20000; waited += 2) begin
+      reg_read(tb_top.REG_STATUS, data);
+      if (data[STATUS_PC0_IN_SR] && data[STATUS_PC1_IN_SR]) break;
+    end
+    if (!data[STATUS_PC0_IN_SR] || !data[STATUS_PC1_IN_SR])
+      fail("tests", $sformatf("STATUS %08x, self-refresh not entered on SR_REQ", data));
+    clocks(300);
+    reset_presenting(6, fresh, fresh + 32'h0001_0000, 1);
+    for (int i = 0; i < 8; i++) issue_write(i, chunk(fresh + 32'h0002_0000 + i * 128));
+    wait_idle();
+    for (int i = 0; i < 8; i++) issue_read(8 + i, chunk(fresh + 32'h0002_0000 + i * 128));
+    wait_idle();
+    expect_no_errors("after the resets");
+    require_checked(32 * 128);
+  endtask
+
   // DISPATCH
   task automatic run(input string name);
     case (name)
@@ -632,6 +1065,10 @@ module rsd_tests #(
       "o2": test_o2();
       "o3": test_o3();
       "o5": test_o5();
+      "gather": test_gather();
+      "partial_full": test_partial_full();
+      "sr_race": test_sr_race();
+      "reset_first": test_reset_first();
       default: fail("tests", {"unknown test ", name});
     endcase
   endtask

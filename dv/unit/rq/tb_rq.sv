@@ -57,6 +57,7 @@ module tb_rq;
   logic [ENTRY_W:0] cfg_rmw_reserve;
   logic [RSD_AGE_W-1:0] cfg_urgent_age;
   logic [RSD_AGE_W-1:0] cfg_age_cap;
+  logic pc_age_hold;
   logic [NUM_BANKS-1:0] bk_open;
   logic [NUM_BANKS*ROW_W-1:0] bk_row;
   wire [QUEUE_DEPTH*COLS-1:0] rq_rd_pend;
@@ -855,6 +856,66 @@ module tb_rq;
     if (rmw_seen < 2) fail($sformatf("expected two RMW reads, saw %0d", rmw_seen));
   endtask
 
+  // A read and a write wait a few clocks, then the hold runs past the urgent age and the cap
+  // while a second read arrives. After the release the first pair turns urgent after the rest
+  // of the urgent age and the second read after all of it.
+  task automatic test_age_hold();
+    int urgent_age = 40;
+    int before_hold = 10;
+    int hold_clocks = 200;
+    longint release_cycle;
+    longint wr_urgent_cycle = -1;
+    longint rd_first_cycle = -1;
+    longint rd_second_cycle = -1;
+    row_cmd_pct = 0;
+    ordered_mode = 1'b1;
+    sched_rd_en = 1'b0;
+    sched_wr_en = 1'b0;
+    cfg_urgent_age = urgent_age;
+    cfg_age_cap = urgent_age + 20;
+    ordered_q.push_back(make_read(0, 0, 0, 4'b0001));
+    ordered_q.push_back(make_write(1, 0, 0, 1, 1, 1, 1));
+    wait_accepted(2);
+    wait_clocks(before_hold);
+
+    // Held ages reach neither the urgent age nor the cap.
+    pc_age_hold <= 1'b1;
+    ordered_q.push_back(make_read(2, 0, 0, 4'b0001));
+    repeat (hold_clocks) begin
+      @(posedge clk);
+      if (rq_rd_urgent != '0 || rq_wr_urgent != '0) fail("an entry turned urgent while ages were held");
+    end
+    if (reads_accepted != 2) fail($sformatf("%0d reads accepted during the hold, expected 2", reads_accepted));
+
+    // The release restarts the ages where they stopped.
+    pc_age_hold <= 1'b0;
+    cfg_age_cap <= 14'd8000;
+    release_cycle = cyc;
+    while (rd_second_cycle < 0 && cyc < release_cycle + 2 * urgent_age) begin
+      @(posedge clk);
+      if (rq_wr_urgent != '0 && wr_urgent_cycle < 0) wr_urgent_cycle = cyc;
+      if ($countones(rq_rd_urgent) >= 1 && rd_first_cycle < 0) rd_first_cycle = cyc;
+      if ($countones(rq_rd_urgent) >= 2 && rd_second_cycle < 0) rd_second_cycle = cyc;
+    end
+    $display("INFO age_hold: urgent %0d (write), %0d and %0d (reads) clocks after the release",
+             wr_urgent_cycle - release_cycle, rd_first_cycle - release_cycle, rd_second_cycle - release_cycle);
+    if (wr_urgent_cycle < 0 || rd_first_cycle < 0 || rd_second_cycle < 0) begin
+      fail("an entry never turned urgent after the release");
+    end else begin
+      if (rd_first_cycle - release_cycle < urgent_age - before_hold - 4 ||
+          rd_first_cycle - release_cycle > urgent_age - before_hold + 3)
+        fail("the first read did not keep the age it had before the hold");
+      if (wr_urgent_cycle - release_cycle < urgent_age - before_hold - 4 ||
+          wr_urgent_cycle - release_cycle > urgent_age - before_hold + 3)
+        fail("the write did not keep the age it had before the hold");
+      if (rd_second_cycle - release_cycle < urgent_age - 1 || rd_second_cycle - release_cycle > urgent_age + 3)
+        fail("the read accepted during the hold did not start from age 0");
+    end
+    sched_rd_en = 1'b1;
+    sched_wr_en = 1'b1;
+    wait_idle();
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -862,6 +923,7 @@ module tb_rq;
     cfg_rmw_reserve = 2;
     cfg_urgent_age = 14'd2000;
     cfg_age_cap = 14'd8000;
+    pc_age_hold = 1'b0;
     axi_rd_valid = 1'b0;
     axi_wr_valid = 1'b0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -887,6 +949,7 @@ module tb_rq;
       "o1": test_o1();
       "o2": test_o2();
       "o3": test_o3();
+      "age_hold": test_age_hold();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

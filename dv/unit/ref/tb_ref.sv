@@ -1,0 +1,1344 @@
+module tb_ref;
+
+  `include "rsd_defs.vh"
+
+  parameter integer NUM_BANKS = 16;
+  parameter integer QUEUE_DEPTH = 8;
+
+  localparam int NB = NUM_BANKS;
+  localparam int QD = QUEUE_DEPTH;
+  localparam int COLS = RSD_CHUNK_COLS;
+  localparam int HIST = 16;
+
+  // Timing set of the specification in clocks (slot counts halved, rounded up)
+  localparam int T_RAS = 13;
+  localparam int T_RP = 6;
+  localparam int T_RC = 18;
+  localparam int T_RFCPB = 64;
+  localparam int T_RREFD = 4;
+  localparam int T_RFCAB = 140;
+  localparam int T_XS = 144;
+  localparam int T_CKESR = 6;
+  localparam int XS_SLOTS = 288;
+  localparam int REFI_SLOTS = 3120;
+
+  // Debt levels of the specification
+  localparam int DEBT_FORCED = 6;
+  localparam int DEBT_PULL_FLOOR = -7;
+  localparam int DEBT_MIN = -8;
+  localparam int DEBT_MAX = 8;
+
+  // Check windows in clocks
+  localparam int W_REQ = 4;  // a request may reflect state this old
+  localparam int W_OUT = 3;  // status outputs follow within this time
+  localparam int W_LIVE = 8;  // a due request must show within this time
+  localparam int SR_GRACE = 400;  // an entry under way may finish this long after the wish ends
+
+  // CLOCK AND RESET
+  bit clk = 1'b0;
+  bit rst_n = 1'b0;
+  longint now = 0;
+
+  always #5 clk = ~clk;
+
+  // DESIGN PORTS
+  logic init_ref_enable;
+  logic [7:0] temperature;
+  logic [RSD_REFI_W-1:0] cfg_t_refi;
+  logic [7:0] cfg_temp_2x;
+  logic [7:0] cfg_temp_4x;
+  logic [3:0] cfg_temp_hyst;
+  logic [15:0] cfg_sr_idle;
+  logic cfg_sr_req;
+  logic [RSD_TIMER_W-1:0] cfg_t_xs;
+  logic [QD*COLS-1:0] rq_rd_pend;
+  logic [QD*RSD_BANK_W-1:0] rq_rd_bank;
+  logic [QD*COLS-1:0] rq_wr_pend;
+  logic [QD*RSD_BANK_W-1:0] rq_wr_bank;
+  logic [NB-1:0] bk_open;
+  logic [NB-1:0] bk_refpb_ok;
+  logic bk_in_sr;
+  logic sc_ref_ack;
+  logic [RSD_ROW_CMD_W-1:0] sc_ref_cmd;
+  logic [RSD_BANK_W-1:0] sc_ref_bank;
+  wire ref_req_valid;
+  wire [RSD_ROW_CMD_W-1:0] ref_req_cmd;
+  wire [RSD_BANK_W-1:0] ref_req_bank;
+  wire ref_req_forced;
+  wire [NB-1:0] ref_hold;
+  wire ref_forced_any;
+  wire [1:0] ref_rate;
+  wire ref_in_sr;
+  wire ref_sr_busy;
+  wire ref_debt_err;
+
+  rsd_ref #(
+      .NUM_BANKS  (NB),
+      .QUEUE_DEPTH(QD)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_ref_enable(init_ref_enable),
+      .temperature    (temperature),
+      .cfg_t_refi     (cfg_t_refi),
+      .cfg_temp_2x    (cfg_temp_2x),
+      .cfg_temp_4x    (cfg_temp_4x),
+      .cfg_temp_hyst  (cfg_temp_hyst),
+      .cfg_sr_idle    (cfg_sr_idle),
+      .cfg_sr_req     (cfg_sr_req),
+      .cfg_t_xs       (cfg_t_xs),
+      .rq_rd_pend     (rq_rd_pend),
+      .rq_rd_bank     (rq_rd_bank),
+      .rq_wr_pend     (rq_wr_pend),
+      .rq_wr_bank     (rq_wr_bank),
+      .bk_open        (bk_open),
+      .bk_refpb_ok    (bk_refpb_ok),
+      .bk_in_sr       (bk_in_sr),
+      .sc_ref_ack     (sc_ref_ack),
+      .sc_ref_cmd     (sc_ref_cmd),
+      .sc_ref_bank    (sc_ref_bank),
+      .ref_req_valid  (ref_req_valid),
+      .ref_req_cmd    (ref_req_cmd),
+      .ref_req_bank   (ref_req_bank),
+      .ref_req_forced (ref_req_forced),
+      .ref_hold       (ref_hold),
+      .ref_forced_any (ref_forced_any),
+      .ref_rate       (ref_rate),
+      .ref_in_sr      (ref_in_sr),
+      .ref_sr_busy    (ref_sr_busy),
+      .ref_debt_err   (ref_debt_err)
+  );
+
+  // ERRORS
+  string test_name;
+  int seed;
+  int errors = 0;
+  string first_error = "";
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors == 1) first_error = msg;
+    if (errors <= 20) $display("ERROR clock %0d: %s", now, msg);
+  endfunction
+
+  // RANDOM SOURCE
+  int unsigned rng_state = 32'h9e37_79b9;
+
+  function automatic int unsigned rnd();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic bit chance(int percent);
+    return (rnd() % 100) < percent;
+  endfunction
+
+  function automatic int pick(int low, int high);
+    return low + int'(rnd() % (high - low + 1));
+  endfunction
+
+  function automatic string cmd_name(int cmd);
+    case (cmd)
+      RSD_CMD_ACT: return "ACT";
+      RSD_CMD_PRE: return "PRE";
+      RSD_CMD_PREA: return "PREA";
+      RSD_CMD_REFPB: return "REFpb";
+      RSD_CMD_REFAB: return "REFab";
+      RSD_CMD_MRS: return "MRS";
+      RSD_CMD_SRE: return "SRE";
+      default: return "SRX";
+    endcase
+  endfunction
+
+  // TEST KNOBS
+  // The scenario tasks set these, and the clock process reads them.
+  int arrive_pct;  // chance of a new queue entry per clock
+  int bank_weight[NB];  // relative chance that a new entry goes to a bank
+  bit hog[NB];  // row-hit stream, traffic closes the bank only when it is idle
+  int act_pct;  // chance of an ACT when a closed bank has entries
+  bit act_allowed[NB];
+  int serve_pct;  // chance per entry of a column per clock
+  int conflict_pct;  // chance of a PRE of an open bank that still has entries
+  int row_pct;  // chance that traffic takes the row slot from an unforced refresh
+  int grant_pct;  // chance of granting a legal unforced refresh
+  int idle_close;  // clocks before traffic closes an idle open row
+  int update_pct;  // chance per clock of a PHY update, in tenths of a percent
+  int update_min;
+  int update_max;
+  bit expect_debt_err;  // the test drives the debt out of range on purpose
+  int temp_set;
+  int refi_set;
+  bit sr_req_set;
+  int sr_idle_set;
+
+  // SPECIFICATION MODEL
+  int debt[NB];
+  bit started;
+  int elapsed;
+  int mrate;
+  bit in_sr;  // from the SRE on the port to the SRX on the port
+  longint sre_time;
+  longint srx_time;
+  longint last_busy;
+  longint last_sr_wanted;
+  int ticks_since_paid;  // ticks since every debt was last at or below zero
+  longint enabled_since_wanted;
+  longint last_busy_old;
+  bit busy_1;
+  bit busy_2;
+  bit latch;  // self-refresh wanted and no request since
+  bit err_seen;
+
+  // statistics
+  int ticks;
+  int ticks_at[3];
+  int n_refpb;
+  int n_pull;
+  int n_forced_refpb;
+  int n_forced_pre;
+  int n_prea;
+  int n_refab;
+  int n_sre;
+  int n_srx;
+  int n_updates;
+  int n_rate_changes;
+  int min_debt_seen;
+  int max_debt_seen;
+  longint debt_err_rise;
+  longint model_err_time;
+
+  // HISTORY OF THE MODEL, ONE SLOT PER CLOCK
+  int h_debt[HIST][NB];
+  bit h_busy[HIST][NB];
+  bit h_open[HIST][NB];
+  bit h_rok[HIST][NB];
+  bit h_fb[HIST];
+  bit h_en[HIST];
+  bit h_due[HIST];
+  bit h_valid[HIST];
+  bit h_ack[HIST];
+  bit h_insr[HIST];
+  bit h_latch[HIST];
+  bit h_recent[HIST];
+  bit h_exit[HIST];
+  bit h_range[HIST];
+  int h_rate[HIST];
+  longint hist_start;
+
+  function automatic int slot(longint t);
+    return int'(t % HIST);
+  endfunction
+
+  function automatic bit window_ok(int span);
+    return now - span >= hist_start;
+  endfunction
+
+  // BENCH SCHEDULER AND BANK STATE
+  bit b_open[NB];
+  longint b_act[NB];
+  longint b_close[NB];
+  longint b_refpb[NB];
+  longint refpb_any;
+  int refpb_any_bank;
+  longint refab_time;
+  bit b_in_sr;
+  longint b_sre;
+  longint b_srx;
+  bit f_rok[NB];
+  bit f_pre_ok[NB];
+  bit f_prea_ok;
+  bit f_refab_ok;
+  bit f_srx_ok;
+
+  // queue entries, reads then writes
+  bit e_valid[2*QD];
+  int e_bank[2*QD];
+  bit [COLS-1:0] e_pend[2*QD];
+  bit e_sticky[2*QD];  // never served, so its bank stays busy
+
+  // PHY updates and initialization, as rsd_init drives the enable
+  localparam int INIT_RUN = 0;
+  localparam int INIT_TABLE = 1;
+  localparam int INIT_STOP = 2;
+  localparam int INIT_OWN = 3;
+  int init_state;
+  int init_left;
+  bit stop_traffic;
+
+  function automatic bit bank_busy(int b);
+    for (int e = 0; e < 2 * QD; e++) if (e_valid[e] && e_bank[e] == b && e_pend[e] != 0) return 1;
+    return 0;
+  endfunction
+
+  function automatic int forced_count();
+    int n = 0;
+    for (int b = 0; b < NB; b++) n += (debt[b] >= DEBT_FORCED);
+    return n;
+  endfunction
+
+  function automatic bit fallback_due();
+    bit floor_hit = 0;
+    for (int b = 0; b < NB; b++) floor_hit |= (debt[b] <= DEBT_MIN);
+    return forced_count() > NB / 2 && !floor_hit;
+  endfunction
+
+  function automatic int interval();
+    return refi_set >> (mrate + 1);
+  endfunction
+
+  function automatic void model_reset();
+    for (int b = 0; b < NB; b++) debt[b] = DEBT_FORCED;
+    started = 0;
+    elapsed = 0;
+    mrate = 0;
+    in_sr = 0;
+    sre_time = -100000;
+    srx_time = -100000;
+    last_busy = now;
+    last_busy_old = now;
+    busy_1 = 0;
+    busy_2 = 0;
+    last_sr_wanted = -100000;
+    enabled_since_wanted = 100000;
+    ticks_since_paid = 0;
+    latch = 0;
+    hist_start = now + 1;
+    for (int b = 0; b < NB; b++) begin
+      b_open[b] = 0;
+      b_act[b] = -1000;
+      b_close[b] = -1000;
+      b_refpb[b] = -1000;
+    end
+    refpb_any = -1000;
+    refpb_any_bank = 0;
+    refab_time = -1000;
+    b_in_sr = 0;
+    b_sre = -1000;
+    b_srx = -1000;
+    for (int e = 0; e < 2 * QD; e++) begin
+      e_valid[e]  = 0;
+      e_sticky[e] = 0;
+    end
+    init_state = INIT_TABLE;
+    init_left = pick(20, 300);
+    stop_traffic = 1;
+  endfunction
+
+  // RECORD THE MODEL FOR THE CLOCK THAT ENDS
+  // Inputs change only by nonblocking updates at the clock edge, so the clock process reads the
+  // values of the clock that ends, as the design does.
+  function automatic void record();
+    int s = slot(now);
+    bit any_busy = 0;
+    bit due = 0;
+    bit range_ok = 1;
+    for (int b = 0; b < NB; b++) begin
+      h_debt[s][b] = debt[b];
+      h_busy[s][b] = bank_busy(b);
+      h_open[s][b] = bk_open[b];
+      h_rok[s][b] = bk_refpb_ok[b];
+      any_busy |= h_busy[s][b];
+      range_ok &= debt[b] >= DEBT_MIN && debt[b] <= DEBT_MAX;
+    end
+    h_fb[s] = fallback_due();
+    h_en[s] = init_ref_enable;
+    h_valid[s] = ref_req_valid;
+    h_ack[s] = sc_ref_ack;
+    // on the port, self-refresh runs from the clock of the SRE to the clock before the SRX
+    h_insr[s] = (in_sr && !(sc_ref_ack && sc_ref_cmd == RSD_CMD_SRX)) ||
+        (sc_ref_ack && sc_ref_cmd == RSD_CMD_SRE);
+    h_rate[s] = mrate;
+    h_range[s] = range_ok;
+    h_exit[s] = in_sr && (any_busy || (!cfg_sr_req && cfg_sr_idle == 0));
+
+    // self-refresh wish, a software request or the idle timeout with nothing queued
+    if (any_busy) last_busy = now;
+    if (!in_sr && init_ref_enable && !any_busy &&
+        (cfg_sr_req || (cfg_sr_idle != 0 && now - last_busy >= longint'(cfg_sr_idle)))) begin
+      last_sr_wanted = now;
+      latch = 1;
+    end
+    if (any_busy || in_sr) latch = 0;
+    h_latch[s] = latch;
+    // The unit sees the queues a clock or two late, so a wish that a new request ends at once
+    // still allows an entry to start.
+    if (!in_sr && init_ref_enable && (!busy_1 || !busy_2) &&
+        (cfg_sr_req || (cfg_sr_idle != 0 && now - last_busy_old >= longint'(cfg_sr_idle))))
+      enabled_since_wanted = 0;
+    if (busy_2) last_busy_old = now - 2;
+    busy_2 = busy_1;
+    busy_1 = any_busy;
+    // time with refresh disabled does not count, because no entry step can go out then
+    if (latch) enabled_since_wanted = 0;
+    else if (init_ref_enable) enabled_since_wanted++;
+    h_recent[s] = enabled_since_wanted <= SR_GRACE;
+
+    // work that must bring a request
+    if (in_sr) begin
+      due = h_exit[s];
+    end else if (h_fb[s]) begin
+      due = 1;
+    end else begin
+      bit owed_waiting = 0;
+      for (int b = 0; b < NB; b++) begin
+        if (debt[b] >= DEBT_FORCED && bk_open[b]) due = 1;
+        if (debt[b] >= 1 && !bk_open[b] && bk_refpb_ok[b]) due = 1;
+        if (!latch && !h_busy[s][b] && debt[b] > DEBT_PULL_FLOOR && !bk_open[b] && bk_refpb_ok[b])
+          due = 1;
+        // an entry waits for an owed bank to close, or to become ready, before it pays
+        if (debt[b] >= 1 && (bk_open[b] || !bk_refpb_ok[b])) owed_waiting = 1;
+      end
+      // with nothing owed an entry closes the banks and issues SRE
+      if (latch && !owed_waiting) due = 1;
+    end
+    h_due[s] = due && init_ref_enable;
+  endfunction
+
+  // WINDOW HELPERS
+  function automatic bit ever_debt_at_least(int b, int level, int span);
+    for (int k = 0; k <= span; k++) if (h_debt[slot(now-k)][b] >= level) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit ever_debt_below(int b, int level, int span);
+    for (int k = 0; k <= span; k++) if (h_debt[slot(now-k)][b] < level) return 1;
+    return 0;
+  endfunction
+
+  function automatic int max_debt(int b, int span);
+    int m = -100;
+    for (int k = 0; k <= span; k++) if (h_debt[slot(now-k)][b] > m) m = h_debt[slot(now-k)][b];
+    return m;
+  endfunction
+
+  function automatic int min_debt(int b, int span);
+    int m = 100;
+    for (int k = 0; k <= span; k++) if (h_debt[slot(now-k)][b] < m) m = h_debt[slot(now-k)][b];
+    return m;
+  endfunction
+
+  function automatic bit ever_idle(int b, int span);
+    for (int k = 0; k <= span; k++) if (!h_busy[slot(now-k)][b]) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit ever_fb(int span);
+    for (int k = 0; k <= span; k++) if (h_fb[slot(now-k)]) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit steady_fb(int span);
+    for (int k = 0; k <= span; k++) if (!h_fb[slot(now-k)]) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit ever_sr_activity(int span);
+    for (int k = 0; k <= span; k++) begin
+      if (h_latch[slot(now-k)] || h_recent[slot(now-k)] || h_insr[slot(now-k)]) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit steady_latch(int span);
+    for (int k = 0; k <= span; k++) if (!h_latch[slot(now-k)]) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit ever_exit(int span);
+    for (int k = 0; k <= span; k++) if (h_exit[slot(now-k)]) return 1;
+    return 0;
+  endfunction
+
+  // CHECKS OF THE REQUEST OF THE CLOCK THAT ENDS
+  function automatic void check_request();
+    int b = int'(ref_req_bank);
+    int cmd = int'(ref_req_cmd);
+    if (!ref_req_valid) return;
+    if (!init_ref_enable) begin
+      fail("refresh request while refresh is disabled");
+      return;
+    end
+    if (!window_ok(W_REQ + 2)) return;
+    if (in_sr && cmd != RSD_CMD_SRX) begin
+      fail($sformatf("%s requested in self-refresh", cmd_name(cmd)));
+      return;
+    end
+    case (cmd)
+      RSD_CMD_REFPB: begin
+        if (b >= NB) begin
+          fail($sformatf("REFpb to bank %0d, beyond NUM_BANKS", b));
+          return;
+        end
+        if (max_debt(b, W_REQ) <= 0) begin
+          if (!ever_idle(b, W_REQ + 2)) fail($sformatf("pull-in REFpb of busy bank %0d", b));
+          if (steady_fb(W_REQ)) fail($sformatf("pull-in REFpb of bank %0d while a REFab is due", b));
+          if (steady_latch(W_REQ))
+            fail($sformatf("pull-in REFpb of bank %0d during self-refresh entry", b));
+        end
+        if (ref_req_forced && !ever_debt_at_least(b, DEBT_FORCED, W_REQ) && !ever_sr_activity(W_REQ))
+          fail($sformatf("REFpb of bank %0d marked forced below the forced level", b));
+        if (!ref_req_forced && !ever_debt_below(b, DEBT_FORCED, W_REQ))
+          fail($sformatf("REFpb of forced bank %0d not marked forced", b));
+        check_priority(b);
+      end
+      RSD_CMD_PRE: begin
+        if (b >= NB) fail($sformatf("PRE to bank %0d, beyond NUM_BANKS", b));
+        else if (!ever_debt_at_least(b, DEBT_FORCED, W_REQ))
+          fail($sformatf("refresh PRE of bank %0d below the forced level", b));
+        if (!ref_req_forced) fail("refresh PRE not marked forced");
+      end
+      RSD_CMD_PREA, RSD_CMD_REFAB: begin
+        if (!ever_fb(W_REQ) && !ever_sr_activity(W_REQ))
+          fail($sformatf("%s without more than half the banks forced", cmd_name(cmd)));
+        if (steady_fb(W_REQ) && !ref_req_forced)
+          fail($sformatf("all-bank fallback %s not marked forced", cmd_name(cmd)));
+      end
+      RSD_CMD_SRE: begin
+        if (!ever_sr_activity(W_REQ)) fail("SRE requested without a self-refresh request or idle time");
+      end
+      RSD_CMD_SRX: begin
+        if (!in_sr) fail("SRX requested outside self-refresh");
+        else if (!ever_exit(W_REQ + 2)) fail("SRX requested with no queued request and no exit by software");
+      end
+      default: fail($sformatf("refresh unit requested %s", cmd_name(cmd)));
+    endcase
+  endfunction
+
+  // A REFpb goes to the bank with the highest debt among the banks that can take one. A run with
+  // +waive=priority counts departures from this rule instead of failing on them.
+  bit waive_priority;
+  int priority_departures;
+
+  // The request of a clock reflects the banks that could take a REFpb a clock earlier.
+  function automatic void check_priority(int b);
+    int top = max_debt(b, W_REQ);
+    int s = slot(now - 1);
+    for (int c = 0; c < NB; c++) begin
+      if (c == b || h_open[s][c] || !h_rok[s][c]) continue;
+      if (min_debt(c, W_REQ) <= 0 && h_busy[s][c]) continue;
+      if (min_debt(c, W_REQ) <= DEBT_PULL_FLOOR) continue;
+      if (min_debt(c, W_REQ) > top) begin
+        priority_departures++;
+        if (!waive_priority)
+          fail($sformatf("REFpb to bank %0d at debt %0d while bank %0d at debt %0d was ready",
+                         b, h_debt[slot(now)][b], c, h_debt[slot(now)][c]));
+        return;
+      end
+    end
+  endfunction
+
+  // CHECKS OF THE STATUS OUTPUTS
+  function automatic void check_status();
+    bit all_forced = 1;
+    bit none_forced = 1;
+    bit allowance;
+    bit rate_stable = 1;
+    bit rate_seen = 0;
+    bit all_out = 1;
+    bit all_in = 1;
+    int r;
+    if (!window_ok(W_OUT + 2)) return;
+
+    // forced level and holds
+    for (int k = 0; k <= W_OUT; k++) begin
+      bit any = 0;
+      for (int b = 0; b < NB; b++) any |= h_debt[slot(now-k)][b] >= DEBT_FORCED;
+      all_forced &= any;
+      none_forced &= !any;
+    end
+    if (all_forced && !ref_forced_any) fail("ref_forced_any low with a bank at the forced level");
+    if (none_forced && ref_forced_any) fail("ref_forced_any high with no bank at the forced level");
+    allowance = ever_fb(W_OUT) || ever_sr_activity(W_OUT);
+    for (int b = 0; b < NB; b++) begin
+      if (!ever_debt_below(b, DEBT_FORCED, W_OUT) && !ref_hold[b])
+        fail($sformatf("forced bank %0d not held", b));
+      if (!ever_debt_at_least(b, DEBT_FORCED, W_OUT) && !allowance && ref_hold[b])
+        fail($sformatf("bank %0d held below the forced level", b));
+    end
+    if (steady_fb(W_OUT) && ref_hold != {NB{1'b1}}) fail("all-bank fallback due and not every bank held");
+
+    // rate
+    r = h_rate[slot(now)];
+    for (int k = 0; k <= W_OUT; k++) begin
+      if (h_rate[slot(now-k)] != r) rate_stable = 0;
+      if (h_rate[slot(now-k)] == int'(ref_rate)) rate_seen = 1;
+    end
+    if (rate_stable && int'(ref_rate) != r)
+      fail($sformatf("refresh rate %0d, the temperature gives %0d", ref_rate, r));
+    else if (!rate_seen) fail($sformatf("refresh rate %0d not the model's in the last clocks", ref_rate));
+
+    // self-refresh status
+    if (h_insr[slot(now)] && h_insr[slot(now-1)] && !ref_in_sr) fail("ref_in_sr low in self-refresh");
+    if (!h_insr[slot(now)] && !h_insr[slot(now-1)] && ref_in_sr) fail("ref_in_sr high outside self-refresh");
+    if (in_sr && !ref_sr_busy) fail("ref_sr_busy low in self-refresh");
+    if (!in_sr && now - srx_time >= 1 && now - srx_time <= T_XS - 2 && !ref_sr_busy)
+      fail("ref_sr_busy low within tXS of the SRX");
+    if (!in_sr && !ever_sr_activity(W_OUT) && !latch && now - srx_time > T_XS + 4 && ref_sr_busy)
+      fail("ref_sr_busy high with no self-refresh under way");
+
+    // debt error
+    for (int k = 0; k <= 2; k++) begin
+      all_out &= !h_range[slot(now-k)];
+      all_in &= h_range[slot(now-k)];
+    end
+    if (all_out && !ref_debt_err) fail("ref_debt_err low with a debt outside -8..+8");
+    if (all_in && ref_debt_err) fail("ref_debt_err high with every debt inside -8..+8");
+    if (ref_debt_err && debt_err_rise < 0) debt_err_rise = now;
+  endfunction
+
+  function automatic string describe_due();
+    if (in_sr) return "no SRX request with a queued request or the self-refresh request dropped";
+    if (fallback_due()) return "no PREA or REFab request with more than half the banks forced";
+    for (int b = 0; b < NB; b++) begin
+      if (debt[b] >= DEBT_FORCED && bk_open[b])
+        return $sformatf("no PRE request for open forced bank %0d", b);
+      if (debt[b] >= 1 && !bk_open[b] && bk_refpb_ok[b])
+        return $sformatf("no request with bank %0d owed %0d and ready", b, debt[b]);
+    end
+    if (latch) return "no self-refresh entry request while it is wanted";
+    return "no pull-in request with an idle bank above -7 and ready";
+  endfunction
+
+  function automatic void check_liveness();
+    if (!window_ok(W_LIVE + 2)) return;
+    for (int k = 0; k < W_LIVE; k++) begin
+      int s = slot(now - k);
+      if (!h_due[s] || h_valid[s] || h_ack[s] || !h_en[s]) return;
+    end
+    fail(describe_due());
+  endfunction
+
+  // PORT COMMAND, TICK AND RATE OF THE CLOCK THAT ENDS
+  function automatic void apply_clock();
+    bit tick = 0;
+    int cmd = int'(sc_ref_cmd);
+    int b = int'(sc_ref_bank);
+    bit was_in_sr = in_sr;
+    int next_rate;
+
+    // Intervals run from the first enable. A rate change gives the interval under way its new
+    // length, and owed ticks follow one per clock.
+    if (!started) begin
+      if (init_ref_enable) begin
+        started = 1;
+        elapsed = 0;
+      end
+    end else begin
+      elapsed++;
+      if (elapsed >= interval()) begin
+        tick = 1;
+        elapsed -= interval();
+      end
+    end
+
+    if (sc_ref_ack) begin
+      case (cmd)
+        RSD_CMD_REFPB: begin
+          n_refpb++;
+          if (debt[b] <= 0) n_pull++;
+          if (debt[b] >= DEBT_FORCED) n_forced_refpb++;
+          debt[b]--;
+          if (debt[b] < DEBT_PULL_FLOOR) fail($sformatf("REFpb took bank %0d to %0d", b, debt[b]));
+        end
+        RSD_CMD_REFAB: begin
+          n_refab++;
+          for (int c = 0; c < NB; c++) begin
+            if (debt[c] <= DEBT_MIN) fail($sformatf("REFab with bank %0d at %0d", c, debt[c]));
+            debt[c]--;
+          end
+        end
+        RSD_CMD_PRE: n_forced_pre++;
+        RSD_CMD_PREA: n_prea++;
+        RSD_CMD_SRE: begin
+          n_sre++;
+          // A tick may land after the last payment, and the SRE can then wait for tRFCab or a
+          // PHY update, so debt of the ticks since every bank was last paid is allowed.
+          for (int c = 0; c < NB; c++) begin
+            if (debt[c] > ticks_since_paid || ticks_since_paid > 2)
+              fail($sformatf("SRE with bank %0d still owed %0d", c, debt[c]));
+          end
+          in_sr = 1;
+          sre_time = now;
+        end
+        RSD_CMD_SRX: begin
+          n_srx++;
+          for (int c = 0; c < NB; c++) debt[c] = 0;
+          in_sr = 0;
+          srx_time = now;
+          last_busy = now;
+          last_busy_old = now;
+        end
+        default: fail($sformatf("bench acked %s", cmd_name(cmd)));
+      endcase
+    end
+
+    if (tick) begin
+      ticks++;
+      ticks_at[mrate]++;
+      ticks_since_paid++;
+      if (!was_in_sr && !(sc_ref_ack && cmd == RSD_CMD_SRX)) begin
+        for (int c = 0; c < NB; c++) debt[c]++;
+      end
+    end
+
+    begin
+      bit all_paid = 1;
+      for (int c = 0; c < NB; c++) all_paid &= debt[c] <= 0;
+      if (all_paid) ticks_since_paid = 0;
+    end
+    for (int c = 0; c < NB; c++) begin
+      if (debt[c] < min_debt_seen) min_debt_seen = debt[c];
+      if (debt[c] > max_debt_seen) max_debt_seen = debt[c];
+      if (debt[c] > DEBT_MAX || debt[c] < DEBT_MIN) begin
+        if (model_err_time < 0) model_err_time = now + 1;
+        if (!expect_debt_err && !err_seen) begin
+          err_seen = 1;
+          fail($sformatf("bank %0d debt %0d outside -8..+8", c, debt[c]));
+        end
+      end
+    end
+
+    // rate, with hysteresis on the way down
+    next_rate = mrate;
+    case (mrate)
+      0: begin
+        if (temperature >= cfg_temp_4x) next_rate = 2;
+        else if (temperature >= cfg_temp_2x) next_rate = 1;
+      end
+      1: begin
+        if (temperature >= cfg_temp_4x) next_rate = 2;
+        else if (int'(temperature) < int'(cfg_temp_2x) - int'(cfg_temp_hyst)) next_rate = 0;
+      end
+      default: begin
+        if (int'(temperature) < int'(cfg_temp_2x) - int'(cfg_temp_hyst)) next_rate = 0;
+        else if (int'(temperature) < int'(cfg_temp_4x) - int'(cfg_temp_hyst)) next_rate = 1;
+      end
+    endcase
+    if (next_rate != mrate) n_rate_changes++;
+    mrate = next_rate;
+  endfunction
+
+  // BANK FLAGS FOR A COMMAND IN CLOCK t
+  function automatic void bank_flags(longint t);
+    bit refpb_done = 1;
+    bit all_closed_ready = 1;
+    bit all_pre_ok = 1;
+    for (int b = 0; b < NB; b++) begin
+      bit closed_ready = !b_open[b] && t - b_close[b] >= T_RP && t - b_act[b] >= T_RC &&
+          t - b_refpb[b] >= T_RFCPB && t - refab_time >= T_RFCAB && t - b_srx >= T_XS && !b_in_sr;
+      f_rok[b] = closed_ready && (t - refpb_any >= T_RREFD || refpb_any_bank == b);
+      f_pre_ok[b] = b_open[b] && t - b_act[b] >= T_RAS && !b_in_sr;
+      if (t - b_refpb[b] < T_RFCPB) refpb_done = 0;
+      all_closed_ready &= closed_ready;
+      if (b_open[b] && !f_pre_ok[b]) all_pre_ok = 0;
+    end
+    f_prea_ok = all_pre_ok && refpb_done && t - refab_time >= T_RFCAB && !b_in_sr && t - b_srx >= T_XS;
+    f_refab_ok = all_closed_ready && !b_in_sr;
+    f_srx_ok = b_in_sr && t - b_sre >= T_CKESR;
+  endfunction
+
+  function automatic bit legal(int cmd, int b);
+    case (cmd)
+      RSD_CMD_PRE: return b < NB && f_pre_ok[b];
+      RSD_CMD_PREA: return f_prea_ok;
+      RSD_CMD_REFPB: return b < NB && f_rok[b];
+      RSD_CMD_REFAB, RSD_CMD_SRE: return f_refab_ok;
+      RSD_CMD_SRX: return f_srx_ok;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic void bank_command(int cmd, int b, longint t);
+    case (cmd)
+      RSD_CMD_ACT: begin
+        b_open[b] = 1;
+        b_act[b]  = t;
+      end
+      RSD_CMD_PRE: begin
+        if (b_open[b]) b_close[b] = t;
+        b_open[b] = 0;
+      end
+      RSD_CMD_PREA: begin
+        for (int c = 0; c < NB; c++) begin
+          if (b_open[c]) b_close[c] = t;
+          b_open[c] = 0;
+        end
+      end
+      RSD_CMD_REFPB: begin
+        b_refpb[b] = t;
+        refpb_any = t;
+        refpb_any_bank = b;
+      end
+      RSD_CMD_REFAB: refab_time = t;
+      RSD_CMD_SRE: begin
+        b_in_sr = 1;
+        b_sre = t;
+      end
+      RSD_CMD_SRX: begin
+        b_in_sr = 0;
+        b_srx = t;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // NEXT CLOCK: SCHEDULER, TRAFFIC AND INITIALIZATION
+  logic next_ack;
+  logic [RSD_ROW_CMD_W-1:0] next_cmd;
+  logic [RSD_BANK_W-1:0] next_bank;
+  logic next_enable;
+
+  // A row command of the queued traffic. Held banks and the bank of a forced refresh get no ACT,
+  // as rsd_pc and rsd_sched arrange.
+  function automatic int traffic_row(output int b_out);
+    int cands[$];
+    int kind[$];
+    int i;
+    bit forced_all = ref_req_valid && ref_req_forced &&
+        (ref_req_cmd == RSD_CMD_PREA || ref_req_cmd == RSD_CMD_REFAB || ref_req_cmd == RSD_CMD_SRE);
+    b_out = 0;
+    if (stop_traffic || b_in_sr || forced_all) return -1;
+    for (int b = 0; b < NB; b++) begin
+      bit targeted = ref_req_valid && ref_req_forced && int'(ref_req_bank) == b &&
+          (ref_req_cmd == RSD_CMD_PRE || ref_req_cmd == RSD_CMD_REFPB);
+      bit busy = bank_busy(b);
+      if (!b_open[b] && busy && f_rok[b] && !ref_hold[b] && !targeted && act_allowed[b] &&
+          chance(act_pct)) begin
+        cands.push_back(b);
+        kind.push_back(RSD_CMD_ACT);
+      end
+      if (b_open[b] && f_pre_ok[b] &&
+          ((!busy && now - b_act[b] >= idle_close) || (busy && !hog[b] && chance(conflict_pct)))) begin
+        cands.push_back(b);
+        kind.push_back(RSD_CMD_PRE);
+      end
+    end
+    if (cands.size() == 0) return -1;
+    i = int'(rnd() % cands.size());
+    b_out = cands[i];
+    return kind[i];
+  endfunction
+
+  function automatic void serve_columns();
+    int served = 0;
+    int start = int'(rnd() % (2 * QD));
+    if (stop_traffic || b_in_sr) return;
+    for (int k = 0; k < 2 * QD && served < RSD_NUM_SLOTS; k++) begin
+      int e = (start + k) % (2 * QD);
+      int b = e_bank[e];
+      if (!e_valid[e] || e_pend[e] == 0 || e_sticky[e] || !b_open[b] || ref_hold[b]) continue;
+      if (ref_req_valid && ref_req_forced && (ref_req_cmd == RSD_CMD_PREA ||
+          (ref_req_cmd == RSD_CMD_PRE && int'(ref_req_bank) == b)))
+        continue;
+      if (!chance(serve_pct)) continue;
+      for (int p = 0; p < COLS; p++) begin
+        if (e_pend[e][p]) begin
+          e_pend[e][p] = 1'b0;
+          break;
+        end
+      end
+      served++;
+      if (e_pend[e] == 0) e_valid[e] = 0;
+    end
+  endfunction
+
+  function automatic void arrive();
+    int total = 0;
+    int draw;
+    int e;
+    if (!chance(arrive_pct)) return;
+    for (int b = 0; b < NB; b++) total += bank_weight[b];
+    if (total == 0) return;
+    e = int'(rnd() % (2 * QD));
+    if (e_valid[e]) return;
+    draw = int'(rnd() % total);
+    for (int b = 0; b < NB; b++) begin
+      if (draw < bank_weight[b]) begin
+        e_valid[e] = 1;
+        e_bank[e] = b;
+        e_pend[e] = COLS'(pick(1, (1 << COLS) - 1));
+        return;
+      end
+      draw -= bank_weight[b];
+    end
+  endfunction
+
+  function automatic void init_step();
+    case (init_state)
+      INIT_TABLE: begin
+        next_enable = 0;
+        stop_traffic = 1;
+        init_left--;
+        if (init_left <= 0) init_state = INIT_RUN;
+      end
+      INIT_RUN: begin
+        next_enable = 1;
+        stop_traffic = 0;
+        if (update_pct > 0 && int'(rnd() % 1000) < update_pct) begin
+          init_state = INIT_STOP;
+          n_updates++;
+        end
+      end
+      INIT_STOP: begin
+        // The channel stops and every forced refresh goes out before the PHY owns it.
+        next_enable = 1;
+        stop_traffic = 1;
+        if (!ref_forced_any && !fallback_due()) begin
+          init_state = INIT_OWN;
+          init_left  = pick(update_min, update_max);
+        end
+      end
+      default: begin
+        next_enable = 0;
+        stop_traffic = 1;
+        init_left--;
+        if (init_left <= 0) init_state = INIT_RUN;
+      end
+    endcase
+  endfunction
+
+  // The scheduler takes a legal forced request at once and an unforced one when no queued row
+  // command wants the slot, and never in the clock of an ack.
+  function automatic void decide_next();
+    int traffic_cmd;
+    int traffic_bank;
+    bit req_legal;
+    next_ack = 0;
+    next_cmd = RSD_ROW_CMD_W'(rnd());
+    next_bank = RSD_BANK_W'(rnd());
+
+    init_step();
+    bank_flags(now + 1);
+    req_legal = ref_req_valid && !sc_ref_ack && legal(int'(ref_req_cmd), int'(ref_req_bank));
+    traffic_cmd = traffic_row(traffic_bank);
+    if (req_legal && ref_req_forced) begin
+      next_ack = 1;
+    end else if (traffic_cmd >= 0 && chance(row_pct)) begin
+      next_cmd  = RSD_ROW_CMD_W'(traffic_cmd);
+      next_bank = RSD_BANK_W'(traffic_bank);
+      bank_command(traffic_cmd, traffic_bank, now + 1);
+    end else if (req_legal && chance(grant_pct)) begin
+      next_ack = 1;
+    end
+    if (next_ack) begin
+      next_cmd  = ref_req_cmd;
+      next_bank = ref_req_bank;
+      bank_command(int'(ref_req_cmd), int'(ref_req_bank), now + 1);
+    end
+    serve_columns();
+    arrive();
+    bank_flags(now + 2);
+  endfunction
+
+  function automatic void drive_inputs();
+    for (int e = 0; e < QD; e++) begin
+      rq_rd_pend[e*COLS+:COLS] <= e_valid[e] ? e_pend[e] : '0;
+      rq_rd_bank[e*RSD_BANK_W+:RSD_BANK_W] <= RSD_BANK_W'(e_valid[e] ? e_bank[e] : rnd() % NB);
+      rq_wr_pend[e*COLS+:COLS] <= e_valid[QD+e] ? e_pend[QD+e] : '0;
+      rq_wr_bank[e*RSD_BANK_W+:RSD_BANK_W] <= RSD_BANK_W'(e_valid[QD+e] ? e_bank[QD+e] : rnd() % NB);
+    end
+    for (int b = 0; b < NB; b++) begin
+      bk_open[b] <= b_open[b];
+      bk_refpb_ok[b] <= f_rok[b];
+    end
+    bk_in_sr <= b_in_sr;
+    sc_ref_ack <= next_ack;
+    sc_ref_cmd <= next_cmd;
+    sc_ref_bank <= next_bank;
+    init_ref_enable <= next_enable;
+    temperature <= 8'(temp_set);
+    cfg_t_refi <= RSD_REFI_W'(refi_set);
+    cfg_sr_req <= sr_req_set;
+    cfg_sr_idle <= 16'(sr_idle_set);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      now++;
+      record();
+      check_request();
+      check_status();
+      check_liveness();
+      apply_clock();
+      decide_next();
+      drive_inputs();
+    end
+  end
+
+  // RESET
+  // The reset is asserted between clock edges and lasts a few clocks. The design and the model
+  // restart from the forced level, with refresh disabled until the table has run.
+  task automatic do_reset(int length);
+    @(negedge clk);
+    rst_n = 0;
+    now += 1;
+    model_reset();
+    bank_flags(now + 1);
+    next_ack = 0;
+    next_cmd = RSD_CMD_ACT;
+    next_bank = 0;
+    next_enable = 0;
+    drive_inputs();
+    repeat (length) @(negedge clk);
+    rst_n = 1;
+  endtask
+
+  // SCENARIOS
+  task automatic defaults();
+    arrive_pct = 20;
+    for (int b = 0; b < NB; b++) begin
+      bank_weight[b] = 1;
+      hog[b] = 0;
+      act_allowed[b] = 1;
+    end
+    act_pct = 50;
+    serve_pct = 40;
+    conflict_pct = 2;
+    row_pct = 50;
+    grant_pct = 60;
+    idle_close = 12;
+    update_pct = 0;
+    update_min = 20;
+    update_max = 400;
+    expect_debt_err = 0;
+    temp_set = 40;
+    refi_set = REFI_SLOTS;
+    sr_req_set = 0;
+    sr_idle_set = 0;
+  endtask
+
+  task automatic clocks(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic wait_debt(int b, int level, int limit);
+    for (int n = 0; n < limit && debt[b] < level; n++) @(negedge clk);
+    if (debt[b] < level) fail($sformatf("bank %0d never reached debt %0d", b, level));
+  endtask
+
+  task automatic wait_mid_interval();
+    for (int n = 0; n < 20000 && elapsed != interval() / 2; n++) @(negedge clk);
+  endtask
+
+  // One entry per hogged bank that is never served keeps the bank busy and open.
+  task automatic hog_banks(int count);
+    for (int b = 0; b < NB; b++) begin
+      bank_weight[b] = 0;
+      hog[b] = b < count;
+      if (b < count) begin
+        e_valid[b] = 1;
+        e_bank[b] = b;
+        e_pend[b] = 4'b0011;
+        e_sticky[b] = 1;
+      end
+    end
+  endtask
+
+  task automatic release_banks();
+    for (int e = 0; e < 2 * QD; e++) begin
+      if (e_sticky[e]) e_valid[e] = 0;
+      e_sticky[e] = 0;
+    end
+    for (int b = 0; b < NB; b++) hog[b] = 0;
+  endtask
+
+  task automatic wait_ready();
+    while (init_state == INIT_TABLE) @(negedge clk);
+  endtask
+
+  // TICKS AND RATES
+  // Every bank has a queued request and stays closed, so nothing is pulled in and each tick owes
+  // one REFpb per bank. A tick that comes early refreshes a busy bank with no debt, and one that
+  // comes late leaves an owed bank without a request.
+  task automatic test_ticks();
+    int steps[19] = '{40, 84, 85, 90, 94, 95, 99, 94, 93, 92, 88, 86, 84, 83, 82, 96, 70, 95, 40};
+    act_pct = 0;
+    arrive_pct = 0;
+    refi_set = 2000 + 8 * NB;
+    for (int b = 0; b < NB; b++) begin
+      e_valid[b] = 1;
+      e_bank[b] = b;
+      e_pend[b] = 4'b0101;
+    end
+    wait_ready();
+    clocks(3000);
+    foreach (steps[i]) begin
+      temp_set = steps[i];
+      clocks(300 + pick(0, 900));
+    end
+    // A rate change late in a long interval ends it at once, and the owed tick follows.
+    temp_set = 40;
+    clocks(3000);
+    for (int n = 0; n < 20000 && elapsed < interval() - 300; n++) @(negedge clk);
+    temp_set = 99;
+    clocks(2000);
+    temp_set = 40;
+    clocks(1500);
+    if (ticks_at[0] == 0 || ticks_at[1] == 0 || ticks_at[2] == 0) fail("a rate had no tick");
+    if (n_rate_changes < 10) fail($sformatf("only %0d rate changes", n_rate_changes));
+  endtask
+
+  // PULL-IN OF IDLE BANKS
+  task automatic test_pull_in();
+    arrive_pct = 0;
+    wait_ready();
+    clocks(6000);
+    wait_mid_interval();
+    for (int b = 0; b < NB; b++) begin
+      if (debt[b] != DEBT_PULL_FLOOR)
+        fail($sformatf("idle bank %0d at debt %0d after the pull-in, expected -7", b, debt[b]));
+    end
+    temp_set = 99;
+    clocks(8 * (refi_set >> 3) + 500);
+    if (n_pull < NB * 7) fail($sformatf("only %0d pull-ins", n_pull));
+  endtask
+
+  // FORCED REFRESH OF A MONOPOLIZED BANK
+  // Row hits keep a few banks open, so their refresh is forced with a PRE.
+  task automatic test_forced_hit();
+    for (int b = 0; b < NB; b++) bank_weight[b] = 0;
+    for (int k = 0; k < 3; k++) begin
+      int h = (k * 5 + 1) % NB;
+      bank_weight[h] = 10;
+      hog[h] = 1;
+    end
+    arrive_pct = 90;
+    act_pct = 100;
+    serve_pct = 20;
+    grant_pct = 5;
+    refi_set = 1600;
+    wait_ready();
+    clocks(20000);
+    temp_set = 96;
+    clocks(20000);
+    if (n_forced_pre == 0) fail("no forced PRE of a monopolized bank");
+  endtask
+
+  // ALL-BANK FALLBACK
+  // More than half the banks are monopolized and the rest idle at -7, so the hogged banks reach
+  // the forced level together and a REFab takes the idle ones to -8.
+  task automatic test_fallback();
+    arrive_pct = 0;
+    grant_pct = 100;
+    refi_set = 1600;
+    wait_ready();
+    clocks(6000);
+    wait_mid_interval();
+    hog_banks(NB / 2 + 1);
+    act_pct = 100;
+    row_pct = 100;
+    grant_pct = 5;
+    clocks(30000);
+    if (n_refab < 8) fail($sformatf("only %0d REFab", n_refab));
+    release_banks();
+    for (int b = 0; b < NB; b++) bank_weight[b] = 1;
+    arrive_pct = 30;
+    clocks(10000);
+  endtask
+
+  // SELF-REFRESH ENTRY AND EXIT
+  task automatic test_self_refresh();
+    arrive_pct = 10;
+    wait_ready();
+    clocks(3000);
+
+    // software request, and an exit on a queued request
+    arrive_pct = 0;
+    sr_req_set = 1;
+    clocks(3000);
+    if (!in_sr) fail("no self-refresh after a software request with idle queues");
+    arrive_pct = 100;
+    clocks(20);
+    arrive_pct = 0;
+    clocks(400);
+    if (n_srx == 0) fail("no SRX after a queued request");
+
+    // exit by software
+    clocks(3000);
+    if (!in_sr) fail("no self-refresh re-entry with the request still set");
+    sr_req_set = 0;
+    clocks(600);
+    if (in_sr) fail("still in self-refresh after the request was cleared");
+
+    // idle timeout
+    sr_idle_set = 500;
+    arrive_pct = 30;
+    clocks(2000);
+    arrive_pct = 0;
+    clocks(4000);
+    if (n_sre < 3) fail("no self-refresh after the idle timeout");
+
+    // a queued request during the entry
+    arrive_pct = 30;
+    clocks(500);
+    arrive_pct = 0;
+    sr_idle_set = 0;
+    sr_req_set = 1;
+    temp_set = 99;
+    clocks(pick(3, 40));
+    arrive_pct = 100;
+    clocks(5);
+    arrive_pct = 5;
+    clocks(2000);
+    sr_req_set = 0;
+    arrive_pct = 20;
+    clocks(3000);
+
+    // More than half the banks owe refresh and the rest are pulled in to -7, so the entry pays
+    // with a REFab that takes the idle banks to -8 and then pays the rest bank by bank.
+    temp_set = 40;
+    arrive_pct = 0;
+    clocks(3000);
+    hog_banks(NB / 2 + 1);
+    act_pct = 100;
+    row_pct = 100;
+    grant_pct = 5;
+    wait_debt(0, 3, 30000);
+    wait_mid_interval();
+    release_banks();
+    sr_req_set = 1;
+    clocks(2000);
+    if (min_debt_seen > DEBT_MIN) fail("self-refresh entry paid no REFab that took idle banks to -8");
+    if (!in_sr) fail("no self-refresh entry with more than half the banks owed");
+    sr_req_set = 0;
+    clocks(1000);
+  endtask
+
+  // REFPB PRIORITY
+  // Every bank has a queued request and stays closed, except the last bank, which a row-hit
+  // stream keeps open until it owes two more than the others. It is closed just before a tick,
+  // so after the tick it owes three and the others one, and it must be refreshed first once it
+  // can take a REFpb.
+  task automatic test_priority();
+    int last = NB - 1;
+    int rounds = 0;
+    waive_priority = 0;
+    hog_banks(NB);
+    for (int b = 0; b < NB; b++) act_allowed[b] = 0;
+    act_pct = 100;
+    row_pct = 100;
+    grant_pct = 100;
+    wait_ready();
+    clocks(3000);
+    for (int round = 0; round < 4; round++) begin
+      for (int n = 0; n < 20000 && debt[last] > debt[0]; n++) @(negedge clk);
+      wait_mid_interval();
+      act_allowed[last] = 1;
+      conflict_pct = 0;
+      for (int n = 0; n < 20000 && debt[last] < debt[0] + 2; n++) @(negedge clk);
+      wait_mid_interval();
+      if (debt[last] != debt[0] + 2) continue;
+      for (int n = 0; n < 20000 && elapsed != interval() - 4; n++) @(negedge clk);
+      act_allowed[last] = 0;
+      hog[last] = 0;
+      conflict_pct = 100;
+      clocks(3);
+      if (!b_open[last]) rounds++;
+      clocks(500);
+      hog[last] = 1;
+    end
+    if (rounds < 2) fail($sformatf("the bank was ahead by two at a tick in %0d rounds", rounds));
+  endtask
+
+  // DEBT LIMIT
+  // The bench withholds refresh far longer than rsd_init ever does, so the debt passes +8 and
+  // the error must rise with it.
+  task automatic test_debt_limit();
+    expect_debt_err = 1;
+    refi_set = 1600;
+    temp_set = 99;
+    wait_ready();
+    clocks(5);
+    init_state = INIT_OWN;
+    init_left = 5 * (1600 >> 3) + 100;
+    clocks(init_left + 50);
+    if (model_err_time < 0) fail("the debt never passed +8");
+    else if (debt_err_rise < 0) fail("ref_debt_err never rose");
+    else if (debt_err_rise - model_err_time > 3 || debt_err_rise < model_err_time)
+      fail($sformatf("ref_debt_err rose at %0d for a debt out of range at %0d", debt_err_rise,
+                     model_err_time));
+  endtask
+
+  // RANDOM
+  task automatic test_random(int length);
+    bit hot_phase = 0;
+    temp_set = 70;
+    update_pct = 2;
+    refi_set = pick(2000 + 8 * NB, REFI_SLOTS + 200);
+    wait_ready();
+    for (int n = 0; n < length; n += 500) begin
+      // the sensor moves a few degrees at a time, and more in a hot phase
+      temp_set = temp_set + pick(0, 6) - 3 + (hot_phase ? 2 : -2);
+      if (chance(3)) hot_phase = !hot_phase;
+      if (temp_set < 50) temp_set = 50;
+      if (temp_set > 110) temp_set = 110;
+      if (chance(10)) begin
+        arrive_pct = chance(40) ? 0 : pick(1, 60);
+        for (int b = 0; b < NB; b++) begin
+          bank_weight[b] = chance(70) ? pick(0, 4) : 0;
+          hog[b] = chance(5);
+        end
+        act_pct = pick(10, 100);
+        serve_pct = pick(5, 80);
+        grant_pct = pick(5, 100);
+        row_pct = pick(0, 100);
+        conflict_pct = pick(0, 10);
+      end
+      if (chance(8)) sr_req_set = !sr_req_set;
+      if (chance(8)) sr_idle_set = chance(50) ? 0 : pick(50, 2000);
+      if (chance(2)) begin
+        do_reset(pick(1, 5));
+        wait_ready();
+      end
+      clocks(500);
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    begin
+      string waive;
+      waive_priority = $value$plusargs("waive=%s", waive) && waive == "priority";
+    end
+    rng_state = 32'h9e37_79b9 ^ (seed * 32'h0101_0101);
+    defaults();
+    cfg_temp_2x = 8'd85;
+    cfg_temp_4x = 8'd95;
+    cfg_temp_hyst = 4'd2;
+    cfg_t_xs = RSD_TIMER_W'(XS_SLOTS);
+    debt_err_rise = -1;
+    model_err_time = -1;
+    min_debt_seen = 100;
+    max_debt_seen = -100;
+    do_reset(3);
+    case (test_name)
+      "ticks": test_ticks();
+      "pull_in": test_pull_in();
+      "forced_hit": test_forced_hit();
+      "fallback": test_fallback();
+      "self_refresh": test_self_refresh();
+      "debt_limit": test_debt_limit();
+      "priority": test_priority();
+      "random": test_random(120000);
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    if (n_refpb == 0 && test_name != "debt_limit") fail("no REFpb went out");
+    if (waive_priority) $display("INFO %s: %0d REFpb departures from the highest-debt rule, waived",
+                                 test_name, priority_departures);
+    $display("INFO %s: %0d ticks (%0d 1x, %0d 2x, %0d 4x), %0d rate changes, %0d REFpb (%0d pulled in, %0d forced), %0d forced PRE, %0d PREA, %0d REFab, %0d SRE, %0d SRX, %0d updates, debt %0d..%0d",
+             test_name, ticks, ticks_at[0], ticks_at[1], ticks_at[2], n_rate_changes, n_refpb,
+             n_pull, n_forced_refpb, n_forced_pre, n_prea, n_refab, n_sre, n_srx, n_updates,
+             min_debt_seen, max_debt_seen);
+    if (errors == 0) begin
+      $display("PASS %s", test_name);
+      $finish;
+    end else begin
+      $display("FAIL %s: %0d errors, first: %s", test_name, errors, first_error);
+      $fatal(1);
+    end
+  end
+
+endmodule
