@@ -171,10 +171,15 @@ Besides the timings:
   from a REFpb to the next ACT or REFpb of any other bank.
 - tCCDS is one slot, so two column commands of one clock in different bank groups never break it.
 - REFpb is not counted in the tFAW window. A PRE to a closed bank is a no-op for the device.
-- The controller requires tRC to be at least tRAS plus tRP. The next ACT of a bank waits tRC after its last
-  ACT, tRTP plus tRP after each later RD, and WR to PRE plus tRP after each later WR. This covers the tRAS side
-  of an auto-precharge only under that rule. Each column sum adds two slot counts and can be one slot longer
-  than the picosecond sum (WR to PRE plus tRP is 30 slots for 36.25 ns in the default set).
+- Every limit is enforced on its own, whatever values the other timing registers hold. No relation between
+  two limits is assumed, so no setting of the registers lets a command out early.
+- The next ACT of a bank waits tRC after its last ACT, tRP after the PRE or PREA that closed it, tRFCpb after
+  its last REFpb, and tRP after the start of its auto-precharge. An auto-precharge never starts before ACT +
+  tRAS, so two ACTs of one bank are at least tRAS plus tRP apart even when tRC is set lower.
+- The controller holds the next ACT after an auto-precharge with sums of slot counts: tRAS plus tRP after the
+  ACT, tRTP plus tRP after each RD and WR to PRE plus tRP after each WR of the row. A sum of two rounded counts
+  can be one slot longer than the picosecond sum (WR to PRE plus tRP is 30 slots for 36.25 ns in the default
+  set).
 
 Timing set
 ~~~~~~~~~~
@@ -394,8 +399,7 @@ Because refresh is owed from the forced level after a reset, software must set I
 table ends within two refresh intervals of the reset's release (7.8 us at the 1x rate, 1.95 us at the 4x
 rate). The controller cannot refresh before READY.
 
-The default table has twelve entries: a wait of 150 clocks (tRFCab plus write to precharge), PREA, a wait of
-tMRD, seven MRS writes (MR0 to MR6), and two REFab. A table entry is one 32-bit word.
+A table entry is one 32-bit word.
 
 =========== ==================================================================
 Bits        Field
@@ -406,6 +410,25 @@ Bits        Field
 7:0         Mode-register value (kind 1)
 =========== ==================================================================
 
-Every entry other than a wait is issued on both pseudo-channels, and the next entry starts when both have
-issued it. A wait entry of N clocks holds the sequence for N + 1 clocks.
+The default table has twelve entries: a wait of 149 clocks (tRFCab plus write to precharge, rounded up to
+whole clocks), PREA, a wait of 6 clocks (tMRD), seven MRS writes (MR0 to MR6), and two REFab.
 
+The table runs entries 0 to INIT_LEN - 1 in order. An INIT_LEN above 32 runs all 32 entries, and zero runs
+none. Every entry other than a wait is issued exactly once on the row slot of each pseudo-channel. Each PC
+issues it in the first clock that its own timing allows, so the two PCs can issue one entry in different
+clocks, and the next entry starts only when both have issued it.
+
+The spacing at the PHY port is exact, so that it can be checked:
+
+- The reference clock R of a command entry is the clock in which the later of the two PCs issued the previous
+  command entry. For the first command entry it is the first clock in which phy_init_complete is set and
+  which is at least two clocks after the clock that completes the APB write setting INIT_START.
+- With wait entries of N1 to Nk clocks between R and the command entry, each PC issues the command in clock
+  R + 3 + N1 + ... + Nk, or in its first later clock in which the timing set allows the command. With no wait
+  entry in between, the command follows R by 3 clocks.
+- STATUS.READY is set in clock R + 2 + N1 + ... + Nk, with R the reference clock after the last command entry
+  and N1 to Nk the waits that follow it. INIT_BUSY is set from the second clock after the clock that
+  completes the INIT_START write, and it drops in the clock in which READY is set.
+
+A wait of N clocks therefore adds exactly N clocks between the commands before and after it. A wait of zero
+acts as a wait of one clock.

@@ -2,10 +2,16 @@ Registers
 =========
 
 The register block sits on the APB4 port. Every register is 32 bits wide at a word-aligned offset, and every
-access completes without wait states once the block is out of reset. Byte strobes apply to every writable register. Reserved bits read as
-zero. PREADY is low while the block is held in reset, which lasts two clocks after rst_n is released
-because the release passes a synchronizer, so an access in the first clock after reset waits for it. An access to an unmapped offset, a write to a read-only register, a write to a locked register, and a
-write of zero to RMW_RESERVE end with PSLVERR and change nothing.
+access completes without wait states once the block is out of reset. Reserved bits read as zero and ignore
+writes. PREADY is low while the block is held in reset, which lasts two clocks after rst_n is released because
+the release passes a synchronizer, so an access in the first clock after reset waits for it. An access to an
+unmapped offset, a write to a read-only register, a write to a locked register, and a write that would leave
+RMW_RESERVE at zero end with PSLVERR and change nothing.
+
+Byte strobes apply to every writable register. A byte lane whose PSTRB bit is clear changes nothing: its bits
+keep their value, a write-one-to-clear bit in it stays set, and a control bit in it takes no action. INIT_START,
+SR_REQ, ROW_POLICY and COUNTER_CLEAR all sit in byte 0 of CTRL, so a CTRL write with PSTRB[0] clear starts
+nothing, clears no counter and leaves the lock open. The same holds for the init table entries.
 
 Timing, map and table registers are locked from the write that sets INIT_START. The C header
 sw/rsd_hbmc_regs.h carries the same offsets and fields.
@@ -29,10 +35,52 @@ Offset  Register         Access Reset    Fields
 Timing
 ------
 
-Twenty registers at 0x040 + 4 * n hold the timing set in 1.25 ns slots, in this order: tRCD, tRP, tRAS, tRC,
-tRRDS, tRRDL, tFAW, tCCDL, tRTP, RD to WR, WR to RD other group, WR to RD same group, WR to PRE, tRFCpb,
-tRFCab, tRREFD, tXS, tCKESR, tMRD and tREFI. They reset to the slot counts of the timing set in the
-specification. tREFI is 13 bits wide and the others 9 bits.
+Twenty registers at 0x040 + 4 * n hold the timing set in 1.25 ns slots. They reset to the slot counts of the
+timing set in the specification and are locked from INIT_START.
+
+=== ====== ====================== ====== ==========
+n   Offset Limit                  Reset  Range
+=== ====== ====================== ====== ==========
+0   0x040  tRCD                   12     0 to 511
+1   0x044  tRP                    12     0 to 511
+2   0x048  tRAS                   25     0 to 511
+3   0x04C  tRC                    36     0 to 511
+4   0x050  tRRDS                  2      0 to 511
+5   0x054  tRRDL                  4      0 to 511
+6   0x058  tFAW                   12     0 to 511
+7   0x05C  tCCDL                  2      0 to 511
+8   0x060  tRTP                   4      0 to 511
+9   0x064  RD to WR               10     0 to 511
+10  0x068  WR to RD, other group  7      0 to 511
+11  0x06C  WR to RD, same group   11     0 to 511
+12  0x070  WR to PRE              18     0 to 511
+13  0x074  tRFCpb                 128    0 to 511
+14  0x078  tRFCab                 280    0 to 511
+15  0x07C  tRREFD                 7      0 to 511
+16  0x080  tXS                    288    0 to 511
+17  0x084  tCKESR                 12     0 to 511
+18  0x088  tMRD                   12     0 to 511
+19  0x08C  tREFI                  3120   0 to 8191
+=== ====== ====================== ====== ==========
+
+Every value in the range is legal, and rsd_bank enforces each limit on its own. A command waits until every
+limit that applies to it has passed, whatever the other registers hold, so no setting lets a command out early.
+Settings that break the usual relations between limits only make some limit the longer one:
+
+- With tRC below tRAS plus tRP, two ACTs of one bank are at least tRAS plus tRP apart.
+- With tFAW at or below four times tRRDS, the window never holds an ACT back.
+- tRRDS, RD to WR and WR to RD of the other group apply between any two banks of the PC, so a same-group limit
+  set below its other-group partner acts as the other-group value.
+- A limit of 0 or 1 slot puts no wait between the two commands beyond the command rules, because no two
+  commands that one limit relates can share a slot.
+
+A limit longer than the field cannot be programmed. Bits above the field are dropped, so a write of 600 to a
+nine-bit limit programs 88 slots, and software must not write such a value. The longest limits are 638.75 ns
+and, for tREFI, 10.238 us.
+
+tREFI sets the refresh tick. The tick interval is tREFI shifted right by one bit at the 1x rate, by two at 2x
+and by three at 4x, in clocks, and an interval of zero ticks every clock. A tREFI that is too short for the
+refresh commands to keep up breaks no timing. Refresh debt then climbs past +8 and sets DEBT_LIMIT.
 
 Address map
 -----------
