@@ -176,10 +176,14 @@ Besides the timings:
 - The next ACT of a bank waits tRC after its last ACT, tRP after the PRE or PREA that closed it, tRFCpb after
   its last REFpb, and tRP after the start of its auto-precharge. An auto-precharge never starts before ACT +
   tRAS, so two ACTs of one bank are at least tRAS plus tRP apart even when tRC is set lower.
+- A bank closed by PRE, PREA or a column with auto-precharge counts as precharging for at least six slots
+  (7.5 ns) from that command, whatever tRP holds, so no ACT, REFpb, REFab, MRS or SRE that needs it
+  precharged comes sooner. The scheduler's row-hit information can be three clocks old, and it must never
+  see another row of an open bank.
 - The controller holds the next ACT after an auto-precharge with sums of slot counts: tRAS plus tRP after the
   ACT, tRTP plus tRP after each RD and WR to PRE plus tRP after each WR of the row. A sum of two rounded counts
-  can be one slot longer than the picosecond sum (WR to PRE plus tRP is 30 slots for 36.25 ns in the default
-  set).
+  can be one slot longer than the picosecond sum. In the default set WR to PRE plus tRP is 30 slots for
+  36.25 ns, and tRAS plus tRP is 37 slots for 45 ns, so two ACTs of one bank are at least 19 clocks apart.
 
 Timing set
 ~~~~~~~~~~

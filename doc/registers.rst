@@ -72,7 +72,8 @@ Settings that break the usual relations between limits only make some limit the 
 - tRRDS, RD to WR and WR to RD of the other group apply between any two banks of the PC, so a same-group limit
   set below its other-group partner acts as the other-group value.
 - A limit of 0 or 1 slot puts no wait between the two commands beyond the command rules, because no two
-  commands that one limit relates can share a slot.
+  commands that one limit relates can share a slot. The command rules include a precharge of at least six
+  slots after a bank closes, so a tRP below six slots acts as six.
 
 A limit longer than the field cannot be programmed. Bits above the field are dropped, so a write of 600 to a
 nine-bit limit programs 88 slots, and software must not write such a value. The longest limits are 638.75 ns
@@ -107,6 +108,11 @@ Offset  Register         Access Reset      Fields
 
 The WATERMARK and RMW_RESERVE fields are six bits wide at every queue depth, and a value above QUEUE_DEPTH
 acts as QUEUE_DEPTH.
+
+The update interval counts clocks from READY or from the end of the last controller-initiated update, and it
+pauses while any update is under way. A write to UPDATE_INTERVAL applies at once to the clocks already counted,
+so a value at or below the count starts an update in the next clock. The write does not cancel an update that
+has already started (IN_UPDATE set).
 
 Initialization table
 --------------------
