@@ -254,7 +254,7 @@ module rsd_hbmc #(
 
   // INITIALIZATION
   wire [RSD_APB_DATA_W-1:0] init_table_rdata;
-  wire init_req_valid;
+  wire [RSD_NUM_PC-1:0] init_req_valid;
   wire [RSD_ROW_CMD_W-1:0] init_req_cmd;
   wire [RSD_MR_NUM_W-1:0] init_req_mr;
   wire [RSD_MR_VALUE_W-1:0] init_req_value;
@@ -554,7 +554,7 @@ module rsd_hbmc #(
           .cfg_sr_req(cfg_sr_req),
           .init_ref_enable(init_ref_enable),
           .init_stop(init_stop),
-          .init_req_valid(init_req_valid),
+          .init_req_valid(init_req_valid[pc]),
           .init_req_cmd(init_req_cmd),
           .init_req_mr(init_req_mr),
           .init_req_value(init_req_value),

@@ -36,6 +36,7 @@ module rsd_init (
   localparam integer TABLE_ADDR_W = 5;
   localparam integer TABLE_W = 32;
   localparam integer WAIT_W = 24;
+  localparam [WAIT_W-1:0] WAIT_LAST = 24'd2;  // ST_WAIT holds down to this count
   localparam [TABLE_W-1:0] TABLE_RESERVED = 32'h3f00_0000;  // bits 29:24 read as zero
   localparam integer INTERVAL_W = 24;
   localparam integer HOLD_W = 10;
@@ -94,7 +95,7 @@ module rsd_init (
   input wire [RSD_NUM_PC-1:0] pc_quiet;
   input wire [RSD_NUM_PC-1:0] pc_init_ack;
   input wire [RSD_NUM_PC-1:0] ref_forced_any;
-  output wire init_req_valid;
+  output wire [RSD_NUM_PC-1:0] init_req_valid;  // per PC, low once that PC has issued
   output wire [RSD_ROW_CMD_W-1:0] init_req_cmd;
   output wire [RSD_MR_NUM_W-1:0] init_req_mr;
   output wire [RSD_MR_VALUE_W-1:0] init_req_value;
@@ -157,6 +158,9 @@ module rsd_init (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [RSD_NUM_PC-1:0] acked_now = acked_q | pc_init_ack;
   wire issue_done = &acked_now;
+  // A wait of N clocks spends its step clock and N - 1 clocks in ST_WAIT, so a wait of zero or one
+  // takes the step clock alone.
+  wire short_wait = table_entry[WAIT_W-1:1] == {(WAIT_W - 1) {1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,7 +188,8 @@ module rsd_init (
             entry_value <= table_entry[0+:RSD_MR_VALUE_W];
             wait_q <= table_entry[WAIT_W-1:0];
             step_q <= step_q + 1'b1;
-            state_q <= (table_entry[TABLE_W-1-:2] == KIND_WAIT) ? ST_WAIT : ST_ISSUE;
+            if (table_entry[TABLE_W-1-:2] != KIND_WAIT) state_q <= ST_ISSUE;
+            else if (!short_wait) state_q <= ST_WAIT;
           end
         end
         ST_ISSUE: begin
@@ -192,7 +197,7 @@ module rsd_init (
           if (issue_done) state_q <= ST_STEP;
         end
         ST_WAIT: begin
-          if (wait_q == {WAIT_W{1'b0}}) state_q <= ST_STEP;
+          if (wait_q <= WAIT_LAST) state_q <= ST_STEP;
           else wait_q <= wait_q - 1'b1;
         end
         default: state_q <= ST_RUN;
@@ -200,19 +205,9 @@ module rsd_init (
     end
   end
 
-  // A PC that has acked is masked, and the ack clock itself is masked because the request register
-  // still shows the command that is on the port.
-  reg [RSD_NUM_PC-1:0] ack_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ack_q <= {RSD_NUM_PC{1'b0}};
-    end else begin
-      ack_q <= pc_init_ack;
-    end
-  end
-
-  assign init_req_valid = state_q == ST_ISSUE && !issue_done && !(|ack_q);
+  // Each PC sees the request until its own ack, which includes the ack clock, so a PC that issues
+  // early never issues the entry again while the other one waits for its timing.
+  assign init_req_valid = {RSD_NUM_PC{state_q == ST_ISSUE}} & ~acked_now;
   assign init_req_cmd = entry_kind == KIND_MRS ? RSD_CMD_MRS :
                         entry_kind == KIND_PREA ? RSD_CMD_PREA : RSD_CMD_REFAB;
   assign init_req_mr = entry_mr;

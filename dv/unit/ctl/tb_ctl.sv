@@ -96,7 +96,7 @@ module tb_ctl;
   // INITIALIZATION OUTPUTS
   wire phy_update_ack;
   wire ctrl_update_req;
-  wire init_req_valid;
+  wire [NPC-1:0] init_req_valid;
   wire [RSD_ROW_CMD_W-1:0] init_req_cmd;
   wire [RSD_MR_NUM_W-1:0] init_req_mr;
   wire [RSD_MR_VALUE_W-1:0] init_req_value;
@@ -343,6 +343,8 @@ module tb_ctl;
   int unsigned m_age_cap;
   int unsigned m_rmw_reserve;
   int unsigned m_interval;
+  longint kept_interval;  // interval of an update that a later write did not cancel, or -1
+  longint kept_since;
   int unsigned m_idle_close;
   int unsigned m_init_len;
   int unsigned m_table[32];
@@ -351,7 +353,7 @@ module tb_ctl;
 
   function automatic int unsigned default_entry(int n);
     case (n)
-      0: return (KIND_WAIT << 30) | 150;
+      0: return (KIND_WAIT << 30) | 149;
       1: return KIND_PREA << 30;
       2: return (KIND_WAIT << 30) | MRD_CLOCKS;
       10, 11: return KIND_REFAB << 30;
@@ -379,6 +381,8 @@ module tb_ctl;
     m_age_cap = 4096;
     m_rmw_reserve = 2;
     m_interval = 0;
+    kept_interval = -1;
+    kept_since = 0;
     m_idle_close = 64;
     m_init_len = 12;
     for (int n = 0; n < 32; n++) begin
@@ -466,6 +470,7 @@ module tb_ctl;
     end else begin
       case (offset)
         R_CTRL: begin
+          if ((value & 1) && !m_ctrl[0]) init_write_clock = now;
           m_ctrl = (value & 'he) | (m_ctrl & 1) | (value & 1);
           if (merged(offset, data, strb) & 'h10) counter_clear_now = 1;
         end
@@ -477,7 +482,14 @@ module tb_ctl;
         R_WATERMARK: m_watermark = value;
         R_AGE_CAP: m_age_cap = value;
         R_RMW_RESERVE: m_rmw_reserve = value;
-        R_UPDATE_INTERVAL: m_interval = value;
+        // A write does not cancel an update already under way, which keeps the interval it started on.
+        R_UPDATE_INTERVAL: begin
+          if (init_in_update || interval_due()) begin
+            kept_interval = m_interval;
+            kept_since = now;
+          end
+          m_interval = value;
+        end
         R_IDLE_CLOSE: m_idle_close = value;
         R_INIT_LEN: m_init_len = value;
         default: ;
@@ -664,6 +676,9 @@ module tb_ctl;
   bit forced_q[NPC];
   int forced_left[NPC];
   logic [NPC-1:0] next_ack;
+  int pc_delay[NPC];  // clocks each PC holds every init request before it may take it
+  longint valid_since[NPC];
+  bit valid_q[NPC];
 
   function automatic bit pc_legal(int p, int cmd, longint t);
     bit timers = t - pc_mrs[p] >= MRD_CLOCKS && t - pc_refab[p] >= REFAB_CLOCKS;
@@ -681,53 +696,51 @@ module tb_ctl;
   int seq_value[$];
   int unsigned seq_known[$];
   int seq_wait[$];  // clocks of the wait entries before the command
-  int seq_steps[$];  // entries before the command since the last one
   int tail_wait;
-  int tail_steps;
   bit seq_built;
   int seq_index;
   bit seq_taken[NPC];
-  bit seq_valid_seen;
-  longint seq_ref;  // completion of the previous command, or the start
+  bit seq_valid_seen[NPC];
+  longint seq_ref;  // reference clock of the specification: the previous command, or the start
   longint start_time;
   longint init_start_time;  // the clock after the write that set INIT_START
+  longint init_write_clock;  // the clock that completed the write setting INIT_START
+  int skew_cases;  // entries that the two pseudo-channels issued in different clocks
+  longint seq_issue[NPC];
   longint ready_time;
   bit model_ready;
   int commands_done;
 
   function automatic void build_sequence();
     int acc_wait = 0;
-    int acc_steps = 0;
     int len = (m_init_len > 32) ? 32 : int'(m_init_len);
     seq_cmd.delete();
     seq_mr.delete();
     seq_value.delete();
     seq_known.delete();
     seq_wait.delete();
-    seq_steps.delete();
     for (int n = 0; n < len; n++) begin
       int unsigned entry = m_table[n];
       int kind = int'(entry >> 30);
       if (kind == KIND_WAIT) begin
-        acc_wait += int'(entry & 'hff_ffff) + 1;
-        acc_steps++;
+        // A wait of N clocks adds exactly N, and a wait of zero acts as one clock.
+        acc_wait += (entry & 'hff_ffff) == 0 ? 1 : int'(entry & 'hff_ffff);
       end else begin
         seq_cmd.push_back(kind == KIND_MRS ? RSD_CMD_MRS : kind == KIND_PREA ? RSD_CMD_PREA : RSD_CMD_REFAB);
         seq_mr.push_back(int'((entry >> 8) & 'hf));
         seq_value.push_back(int'(entry & 'hff));
         seq_known.push_back(m_table_known[n]);
         seq_wait.push_back(acc_wait);
-        seq_steps.push_back(acc_steps);
         acc_wait = 0;
-        acc_steps = 0;
       end
     end
     tail_wait = acc_wait;
-    tail_steps = acc_steps;
     seq_built = 1;
     seq_index = 0;
-    seq_valid_seen = 0;
-    for (int p = 0; p < NPC; p++) seq_taken[p] = 0;
+    for (int p = 0; p < NPC; p++) begin
+      seq_taken[p] = 0;
+      seq_valid_seen[p] = 0;
+    end
   endfunction
 
   function automatic string cmd_text(int cmd, int mr, int value);
@@ -748,10 +761,13 @@ module tb_ctl;
   endfunction
 
   // CHECKS OF THE INITIALIZATION SEQUENCE
+  // The request to each pseudo-channel rises exactly 2 clocks plus the waits after the reference clock,
+  // which puts the command on the port 3 clocks plus the waits after it when the PC can take it at once.
   function automatic void check_init();
     bit started = m_ctrl[0] && phy_init_complete;
+    bit busy_expected;
     if (!m_ctrl[0] || !seq_built) begin
-      if (init_req_valid) fail("init request before INIT_START");
+      if (init_req_valid != '0) fail("init request before the table starts");
       if (init_ready) fail("READY before INIT_START");
     end
     if (!model_ready && !init_ready) begin
@@ -761,32 +777,35 @@ module tb_ctl;
       if (ctrl_update_req) fail("controller update requested before READY");
     end
     if (m_ctrl[0] && init_start_time < 0) init_start_time = now;
-    if (init_start_time >= 0 && now > init_start_time + 2 && !model_ready && !init_ready && !init_busy)
-      fail("INIT_BUSY low while the table runs");
-    if ((init_start_time < 0 || model_ready) && init_busy && now > ready_time + 1)
-      fail("INIT_BUSY high outside the table run");
+    busy_expected = init_write_clock >= 0 && now >= init_write_clock + 2 && !init_ready;
+    if (init_busy !== busy_expected)
+      fail($sformatf("INIT_BUSY %b, expected %b (INIT_START written in clock %0d)", init_busy, busy_expected,
+                     init_write_clock));
     if (!seq_built) return;
-    if (!phy_init_complete && init_req_valid) fail("init request before phy_init_complete");
+    if (!phy_init_complete && init_req_valid != '0) fail("init request before phy_init_complete");
 
-    if (init_req_valid) begin
+    for (int p = 0; p < NPC; p++) begin
+      if (init_req_valid[p] && pc_init_ack[p])
+        fail($sformatf("init request to PC%0d in the clock it issues the entry", p));
+      if (!init_req_valid[p]) begin
+        if (seq_valid_seen[p] && !seq_taken[p] && !pc_init_ack[p])
+          fail($sformatf("init request to PC%0d dropped before the PC issued the entry", p));
+        continue;
+      end
       if (model_ready || seq_index >= seq_cmd.size()) begin
-        fail("init request after the last table entry");
-      end else begin
-        if (!seq_match(int'(init_req_cmd), int'(init_req_mr), int'(init_req_value)))
-          fail($sformatf("init request %s, table entry is %s",
-                         cmd_text(init_req_cmd, init_req_mr, init_req_value),
-                         cmd_text(seq_cmd[seq_index], seq_mr[seq_index], seq_value[seq_index])));
-        if (!seq_valid_seen) begin
-          seq_valid_seen = 1;
-          if (now - seq_ref < seq_wait[seq_index] + 1)
-            fail($sformatf("%s requested %0d clocks after the previous step, the table waits %0d",
-                           cmd_text(seq_cmd[seq_index], seq_mr[seq_index], seq_value[seq_index]),
-                           now - seq_ref, seq_wait[seq_index]));
-          if (now - seq_ref > seq_wait[seq_index] + 4 * (seq_steps[seq_index] + 1) + 4)
-            fail($sformatf("%s requested %0d clocks after the previous step, the table waits %0d",
-                           cmd_text(seq_cmd[seq_index], seq_mr[seq_index], seq_value[seq_index]),
-                           now - seq_ref, seq_wait[seq_index]));
-        end
+        fail($sformatf("init request to PC%0d after the last table entry", p));
+        continue;
+      end
+      if (seq_taken[p]) fail($sformatf("init request to PC%0d after it issued table command %0d", p, seq_index));
+      if (!seq_match(int'(init_req_cmd), int'(init_req_mr), int'(init_req_value)))
+        fail($sformatf("init request %s, table entry is %s", cmd_text(init_req_cmd, init_req_mr, init_req_value),
+                       cmd_text(seq_cmd[seq_index], seq_mr[seq_index], seq_value[seq_index])));
+      if (!seq_valid_seen[p]) begin
+        seq_valid_seen[p] = 1;
+        if (now - seq_ref != seq_wait[seq_index] + 2)
+          fail($sformatf("%s requested from PC%0d %0d clocks after the reference clock, expected %0d",
+                         cmd_text(seq_cmd[seq_index], seq_mr[seq_index], seq_value[seq_index]), p, now - seq_ref,
+                         seq_wait[seq_index] + 2));
       end
     end
 
@@ -803,28 +822,30 @@ module tb_ctl;
                        pc_cap_value[p]), cmd_text(seq_cmd[seq_index], seq_mr[seq_index], seq_value[seq_index])));
       end else begin
         seq_taken[p] = 1;
+        seq_issue[p] = now;
       end
     end
     if (seq_index < seq_cmd.size() && seq_taken[0] && seq_taken[1]) begin
+      if (seq_issue[0] != seq_issue[1]) skew_cases++;
       seq_index++;
       commands_done++;
       seq_ref = now;
-      seq_valid_seen = 0;
-      for (int p = 0; p < NPC; p++) seq_taken[p] = 0;
+      for (int p = 0; p < NPC; p++) begin
+        seq_taken[p] = 0;
+        seq_valid_seen[p] = 0;
+      end
     end
 
     if (!model_ready && init_ready) begin
       if (seq_index < seq_cmd.size()) fail($sformatf("READY after %0d of %0d table commands", seq_index, seq_cmd.size()));
-      else if (now - seq_ref < tail_wait + 1) fail("READY before the last wait of the table ended");
-      else if (now - seq_ref > tail_wait + 4 * (tail_steps + 1) + 4)
-        fail($sformatf("READY %0d clocks after the last step, the table waits %0d", now - seq_ref, tail_wait));
+      else if (now - seq_ref != tail_wait + 2)
+        fail($sformatf("READY %0d clocks after the reference clock, expected %0d", now - seq_ref, tail_wait + 2));
       model_ready = 1;
       ready_time = now;
       ctrl_ref = now;
     end else if (model_ready && !init_ready) begin
       fail("READY dropped");
-    end else if (!model_ready && seq_index >= seq_cmd.size() && started &&
-               now - seq_ref > tail_wait + 4 * (tail_steps + 1) + 4) begin
+    end else if (!model_ready && seq_index >= seq_cmd.size() && started && now - seq_ref > tail_wait + 2) begin
       fail("no READY after the last table entry");
       model_ready = 1;
     end
@@ -915,13 +936,14 @@ module tb_ctl;
 
     // controller-initiated update
     if (ctrl_update_req && !ctrl_q) begin
+      longint interval = (kept_interval >= 0) ? kept_interval : longint'(m_interval);
       n_ctrl_updates++;
       ctrl_req_time = now;
-      if (m_interval == 0) fail("controller update with UPDATE_INTERVAL zero");
-      if (now - ctrl_ref < longint'(m_interval))
-        fail($sformatf("controller update %0d clocks after the last, the interval is %0d", now - ctrl_ref, m_interval));
-      if (check_interval_bound && now - ctrl_ref > longint'(m_interval) + 60)
-        fail($sformatf("controller update %0d clocks after the last, the interval is %0d", now - ctrl_ref, m_interval));
+      if (interval == 0) fail("controller update with UPDATE_INTERVAL zero");
+      if (now - ctrl_ref < interval)
+        fail($sformatf("controller update %0d clocks after the last, the interval is %0d", now - ctrl_ref, interval));
+      if (check_interval_bound && now - ctrl_ref > interval + 60)
+        fail($sformatf("controller update %0d clocks after the last, the interval is %0d", now - ctrl_ref, interval));
       if (!stop_q || enable_q) fail("ctrl_update_req raised while commands could still be issued");
       if (!quiet_all) fail("ctrl_update_req raised before the pseudo-channels were quiet");
       if (phy_update_ack) fail("controller update during a PHY update");
@@ -933,6 +955,7 @@ module tb_ctl;
     end
     if (!ctrl_update_req && ctrl_q) ctrl_end = now;
     if (!ctrl_update_req && ctrl_q) ctrl_ref = now;
+    if ((!ctrl_update_req && ctrl_q) || (!init_in_update && now > kept_since + 4)) kept_interval = -1;
 
     // status of the update and the channel stop
     if ((phy_update_ack || ctrl_update_req) && !init_in_update) fail("IN_UPDATE low during an update");
@@ -950,6 +973,7 @@ module tb_ctl;
 
 
   function automatic bit interval_due();
+    if (kept_interval > 0 && now - ctrl_ref >= kept_interval - 2) return 1;
     return m_interval != 0 && now - ctrl_ref >= longint'(m_interval) - 2;
   endfunction
 
@@ -1061,8 +1085,11 @@ module tb_ctl;
     for (int p = 0; p < NPC; p++) begin
       next_ack[p] = 0;
       if (pc_busy_left[p] > 0) pc_busy_left[p]--;
-      if (init_req_valid && !pc_init_ack[p] && pc_legal(p, int'(init_req_cmd), now + 1) &&
-          pc_busy_left[p] == 0) begin
+      if (init_req_valid[p] && !valid_q[p]) valid_since[p] = now;
+      valid_q[p] = init_req_valid[p];
+      // As rsd_sched does, a PC does not take a request in the clock of its own ack.
+      if (init_req_valid[p] && !pc_init_ack[p] && pc_legal(p, int'(init_req_cmd), now + 1) &&
+          pc_busy_left[p] == 0 && now - valid_since[p] >= pc_delay[p]) begin
         next_ack[p] = 1;
         pc_cap_cmd[p] = int'(init_req_cmd);
         pc_cap_mr[p] = int'(init_req_mr);
@@ -1178,7 +1205,7 @@ module tb_ctl;
       check_updates();
       apb_step();
       count_events();
-      if (!seq_built && m_ctrl[0] && phy_init_complete) begin
+      if (!seq_built && m_ctrl[0] && init_write_clock >= 0 && now >= init_write_clock + 2 && phy_init_complete) begin
         build_sequence();
         start_time = now;
         seq_ref = now;
@@ -1205,6 +1232,7 @@ module tb_ctl;
     model_ready = 0;
     start_time = -1;
     init_start_time = -1;
+    init_write_clock = -1;
     ready_time = 64'h100_0000_0000;
     ready_since = -1;
     counter_clear_now = 0;
@@ -1227,6 +1255,8 @@ module tb_ctl;
       pc_prea[p] = -1000;
       pc_refab[p] = -1000;
       pc_busy_left[p] = 0;
+      valid_q[p] = 0;
+      valid_since[p] = 0;
       quiet_q[p] = 1;
       quiet_left[p] = 0;
       forced_q[p] = 0;
@@ -1312,6 +1342,7 @@ module tb_ctl;
     ctrl_ack_max = 20;
     check_interval_bound = 0;
     init_complete_at = 0;
+    pc_delay = '{0, 0};
   endtask
 
   // An access presented while the block is in reset completes once the block is out of reset.
@@ -1464,6 +1495,7 @@ module tb_ctl;
       read_all();
       for (int n = 0; n < ((len > 32) ? 32 : len); n++) if ((m_table[n] >> 30) != KIND_WAIT) expect_commands++;
       commands_done = 0;
+      skew_cases = 0;
       init_complete_at = now + pick(0, 100);
       start_init(0);
       wait_ready(20000);
@@ -1471,6 +1503,99 @@ module tb_ctl;
         fail($sformatf("%0d table commands ran, expected %0d", commands_done, expect_commands));
       clocks(50);
     end
+  endtask
+
+  // The two pseudo-channels take every table command in different clocks, each exactly once, with
+  // waits of zero to five clocks between commands so that the spacing is checked at small waits too.
+  task automatic test_init_skew();
+    int delays[3][2] = '{'{0, 5}, '{7, 0}, '{1, 0}};
+    int unsigned entries[14] = '{
+        KIND_PREA << 30, KIND_WAIT << 30, (KIND_MRS << 30) | 'h0a5, (KIND_WAIT << 30) | 1,
+        (KIND_MRS << 30) | 'h15a, (KIND_WAIT << 30) | 2, (KIND_MRS << 30) | 'h233, (KIND_WAIT << 30) | 3,
+        KIND_REFAB << 30, (KIND_WAIT << 30) | 5, KIND_WAIT << 30, (KIND_MRS << 30) | 'h3c3,
+        (KIND_MRS << 30) | 'h4ff, (KIND_WAIT << 30) | 4
+    };
+    for (int run = 0; run < 3; run++) begin
+      reset_with_access();
+      pc_delay = '{delays[run][0], delays[run][1]};
+      if (run > 0) begin
+        foreach (entries[n]) wr(R_TABLE + 4 * n, entries[n]);
+        wr(R_INIT_LEN, 14);
+      end
+      read_all();
+      commands_done = 0;
+      skew_cases = 0;
+      init_complete_at = now + pick(0, 40);
+      start_init('h8);
+      wait_ready(5000);
+      if (commands_done != ((run > 0) ? 7 : 10))
+        fail($sformatf("%0d table commands ran in run %0d", commands_done, run));
+      if (skew_cases != commands_done)
+        fail($sformatf("%0d of %0d table commands were issued in different clocks, expected all", skew_cases,
+                       commands_done));
+      clocks(20);
+    end
+    pc_delay = '{0, 0};
+  endtask
+
+  // A byte lane whose strobe is clear changes nothing: bits keep their values, error bits stay set,
+  // INIT_START, SR_REQ and COUNTER_CLEAR take no action, and table entries keep the lane.
+  task automatic test_strobes();
+    bit err;
+    int unsigned value;
+    int unsigned counts_before[NPC][NUM_COUNTERS];
+    reset_with_access();
+    read_all();
+    wr(R_CTRL, 'h0a);  // SR_REQ and open page, so a lane-0 write would change them
+    event_pct = 60;
+    error_pct = 300;
+    clocks(60);
+    event_pct = 0;
+    error_pct = 0;
+    clocks(3);
+    if (m_error == 0) fail("no error bit set before the strobe writes");
+    for (int p = 0; p < NPC; p++)
+      for (int n = 0; n < NUM_COUNTERS; n++) begin
+        rd(R_COUNTER + 'h40 * p + 4 * n, counts_before[p][n]);
+      end
+
+    // every writable register, ones and zeros in the lanes left out
+    for (int offset = 0; offset < 'h280; offset += 4) begin
+      int c = reg_class(offset);
+      if (!(c inside {C_RW, C_W1C, C_CTRL})) continue;
+      for (int strb = 0; strb < 16; strb++) begin
+        // CTRL and ERROR keep lane 0 off, which holds every control and error bit
+        if ((c == C_CTRL || c == C_W1C) && strb[0]) continue;
+        apb_write(offset, 'hffff_ffff, strb, err);
+        rd(offset, value);
+        apb_write(offset, 'h0000_0000, strb, err);
+        rd(offset, value);
+      end
+      apb_write(offset, rnd(), 0, err);
+      rd(offset, value);
+    end
+
+    // nothing started, cleared or locked
+    if (cfg_init_start) fail("INIT_START set by a write with PSTRB[0] clear");
+    if (!cfg_sr_req) fail("SR_REQ cleared by a write with PSTRB[0] clear");
+    if (m_error == 0) fail("error bits cleared by writes with PSTRB[0] clear");
+    rd(R_ERROR, value);
+    if (value == 0) fail("ERROR reads zero after writes with PSTRB[0] clear");
+    for (int p = 0; p < NPC; p++)
+      for (int n = 0; n < NUM_COUNTERS; n++) begin
+        rd(R_COUNTER + 'h40 * p + 4 * n, value);
+        if (value != counts_before[p][n])
+          fail($sformatf("PC%0d counter %0d changed from %0d to %0d with no event", p, n, counts_before[p][n], value));
+      end
+    apb_write(R_TIMING, 'h0, 'he, err);
+    if (err) fail("timing register locked after writes to CTRL with PSTRB[0] clear");
+
+    // a lane-0 write still acts
+    wr(R_ERROR, 'hf, 'h1);
+    rd(R_ERROR, value);
+    wr(R_CTRL, 'h18, 'h1);
+    rd(R_COUNTER, value);
+    if (value != 0) fail("COUNTER_CLEAR with PSTRB[0] set left READS nonzero");
   endtask
 
   task automatic test_update();
@@ -1577,6 +1702,8 @@ module tb_ctl;
       "counters": test_counters();
       "init_default": test_init_default();
       "init_table": test_init_table();
+      "init_skew": test_init_skew();
+      "strobes": test_strobes();
       "update": test_update();
       "interval": test_interval();
       "random": test_random();
@@ -1584,8 +1711,8 @@ module tb_ctl;
     endcase
     while (apb_done < apb_issued) @(negedge clk);
     clocks(5);
-    $display("INFO %s: %0d APB accesses (%0d with PSLVERR, %0d wait states), %0d table commands, %0d PHY updates (%0d long, %0d waited for forced refresh), %0d controller updates",
-             test_name, apb_accesses, apb_errors_seen, apb_wait_states, commands_done, n_phy_updates,
+    $display("INFO %s: %0d APB accesses (%0d with PSLVERR, %0d wait states), %0d table commands (%0d issued by the two PCs in different clocks), %0d PHY updates (%0d long, %0d waited for forced refresh), %0d controller updates",
+             test_name, apb_accesses, apb_errors_seen, apb_wait_states, commands_done, skew_cases, n_phy_updates,
              n_long_updates, n_forced_waits, n_ctrl_updates);
     if (apb_accesses == 0) fail("no APB access completed");
     if (errors == 0) begin
