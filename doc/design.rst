@@ -48,8 +48,9 @@ rsd_bank and rsd_rq take them in the same clock.
 - rsd_rq clears the pending bit of a granted column in the clock it is on the port, and stage 1 of the
   scheduler registers it one clock later. A candidate can therefore be two clocks stale, and stage 3 skips any
   candidate that matches the grants of the two previous clocks.
-- A row-hit bit can be three clocks stale. A bank cannot close and reopen in that time (tRP alone is six
-  clocks), so a bank that rsd_bank reports open for a column command holds the row that the hit bit saw.
+- A row-hit bit can be three clocks stale. rsd_bank keeps a closed bank precharging for at least six slots,
+  whatever tRP holds, so a bank cannot close and reopen in that time, and a bank that rsd_bank reports open
+  for a column command holds the row that the hit bit saw.
 
 Queues
 ------

@@ -105,6 +105,12 @@ module rsd_bank #(
   localparam integer BG_LSB = RSD_BA_W;  // bank index is {sid, bg, ba}
   localparam integer FAW_ACTS = 4;
   localparam [RSD_TIMER_W-1:0] SLOTS_PER_CLOCK = 2;
+  localparam integer ACT_W = RSD_TIMER_W + 1;  // sums of two limits before the next ACT
+  localparam [ACT_W-1:0] ACT_SLOTS_PER_CLOCK = 2;
+  // A bank reopens no sooner than six slots after the command that closed it,
+  // whatever tRP holds, because the scheduler's row-hit bits can be three
+  // clocks old and must never see another row of an open bank.
+  localparam [ACT_W-1:0] REOPEN_SLOTS = 6;
 
   // Slots still to wait, counted from slot 0 of the next clock, after a
   // command in the given slot of this clock.
@@ -120,6 +126,18 @@ module rsd_bank #(
     end
   endfunction
 
+  // The same for a sum of two limits.
+  function automatic [ACT_W-1:0] act_slots_left;
+    input [ACT_W-1:0] t_slots;
+    input command_slot;
+    reg [ACT_W:0] sum;
+    begin
+      sum = {1'b0, t_slots} + {{ACT_W{1'b0}}, command_slot};
+      act_slots_left = (sum > {1'b0, ACT_SLOTS_PER_CLOCK}) ?
+          sum[ACT_W-1:0] - ACT_SLOTS_PER_CLOCK : {ACT_W{1'b0}};
+    end
+  endfunction
+
   // The same command still blocks the given slot of the next clock.
   function automatic blocks;
     input [RSD_TIMER_W-1:0] t_slots;
@@ -128,6 +146,15 @@ module rsd_bank #(
     begin
       blocks = ({1'b0, t_slots} + {{RSD_TIMER_W{1'b0}}, command_slot}) >
           ({1'b0, SLOTS_PER_CLOCK} + {{RSD_TIMER_W{1'b0}}, ready_slot});
+    end
+  endfunction
+
+  // The same for a sum, checked against slot 0 of the next clock.
+  function automatic act_blocks;
+    input [ACT_W-1:0] t_slots;
+    input command_slot;
+    begin
+      act_blocks = ({1'b0, t_slots} + {{ACT_W{1'b0}}, command_slot}) > {1'b0, ACT_SLOTS_PER_CLOCK};
     end
   endfunction
 
@@ -166,46 +193,61 @@ module rsd_bank #(
     end
   endgenerate
 
-  // COLUMN TO NEXT ACT
-  // The sums are registered so that no adder sits in front of the load
-  // values. They reset to the longest count, which is never early, and the
-  // registers are stable long before the first column after reset.
-  reg  [RSD_TIMER_W-1:0] rd_act_q;
-  reg  [RSD_TIMER_W-1:0] wr_act_q;
-  wire [  RSD_TIMER_W:0] rd_act_sum;
-  wire [  RSD_TIMER_W:0] wr_act_sum;
+  // ACT, RD AND WR TO NEXT ACT
+  // An auto-precharge starts at the later of ACT + tRAS and the column's own
+  // limit, and the next ACT waits tRP after that, so each path is a sum of
+  // two limits. The sums are one bit wider than a limit, so none of them
+  // saturates, and tRC joins the ACT path here because every limit holds on
+  // its own. They are registered so that no adder sits in front of the load
+  // values, and they reset to the longest count, which is never early.
+  reg  [ACT_W-1:0] act_act_q;
+  reg  [ACT_W-1:0] pre_act_q;
+  reg  [ACT_W-1:0] rd_act_q;
+  reg  [ACT_W-1:0] wr_act_q;
+  wire [ACT_W-1:0] ras_act_sum;
+  wire [ACT_W-1:0] rd_act_sum;
+  wire [ACT_W-1:0] wr_act_sum;
+  wire [ACT_W-1:0] rc_act;
+  wire [ACT_W-1:0] rp_act;
 
+  assign ras_act_sum = {1'b0, cfg_t_ras} + {1'b0, cfg_t_rp};
   assign rd_act_sum = {1'b0, cfg_t_rtp} + {1'b0, cfg_t_rp};
   assign wr_act_sum = {1'b0, cfg_t_wr2pre} + {1'b0, cfg_t_rp};
+  assign rc_act = {1'b0, cfg_t_rc};
+  assign rp_act = {1'b0, cfg_t_rp};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_act_q <= {RSD_TIMER_W{1'b1}};
-      wr_act_q <= {RSD_TIMER_W{1'b1}};
+      act_act_q <= {ACT_W{1'b1}};
+      pre_act_q <= {ACT_W{1'b1}};
+      rd_act_q  <= {ACT_W{1'b1}};
+      wr_act_q  <= {ACT_W{1'b1}};
     end else begin
-      rd_act_q <= rd_act_sum[RSD_TIMER_W] ? {RSD_TIMER_W{1'b1}} : rd_act_sum[RSD_TIMER_W-1:0];
-      wr_act_q <= wr_act_sum[RSD_TIMER_W] ? {RSD_TIMER_W{1'b1}} : wr_act_sum[RSD_TIMER_W-1:0];
+      act_act_q <= (ras_act_sum > rc_act) ? ras_act_sum : rc_act;
+      pre_act_q <= (rp_act > REOPEN_SLOTS) ? rp_act : REOPEN_SLOTS;
+      rd_act_q  <= (rd_act_sum > REOPEN_SLOTS) ? rd_act_sum : REOPEN_SLOTS;
+      wr_act_q  <= (wr_act_sum > REOPEN_SLOTS) ? wr_act_sum : REOPEN_SLOTS;
     end
   end
 
   // SHARED LOAD VALUES
-  wire [RSD_TIMER_W-1:0] rc_slots;
-  wire rc_block;
+  wire [ACT_W-1:0] act_act_slots;
+  wire act_act_block;
   wire [RSD_TIMER_W-1:0] ras_slots;
   wire ras_block;
   wire [RSD_TIMER_W-1:0] rcd_slots;
   wire [SLOTS-1:0] rcd_block;
-  wire [RSD_TIMER_W-1:0] rp_slots;
-  wire rp_block;
+  wire [ACT_W-1:0] pre_act_slots;
+  wire pre_act_block;
   wire [RSD_TIMER_W-1:0] rfcpb_slots;
   wire rfcpb_block;
   wire [SLOTS*RSD_TIMER_W-1:0] rtp_slots;
   wire [SLOTS-1:0] rtp_block;
   wire [SLOTS*RSD_TIMER_W-1:0] wrpre_slots;
   wire [SLOTS-1:0] wrpre_block;
-  wire [SLOTS*RSD_TIMER_W-1:0] rd_act_slots;
+  wire [SLOTS*ACT_W-1:0] rd_act_slots;
   wire [SLOTS-1:0] rd_act_block;
-  wire [SLOTS*RSD_TIMER_W-1:0] wr_act_slots;
+  wire [SLOTS*ACT_W-1:0] wr_act_slots;
   wire [SLOTS-1:0] wr_act_block;
   wire [SLOTS*RSD_TIMER_W-1:0] ccdl_slots;
   wire [SLOTS*SLOTS-1:0] ccdl_block;  // [command slot * SLOTS + ready slot]
@@ -216,12 +258,12 @@ module rsd_bank #(
   wire [SLOTS*RSD_TIMER_W-1:0] rtw_slots;
   wire [SLOTS*SLOTS-1:0] rtw_block;
 
-  assign rc_slots = slots_left(cfg_t_rc, 1'b0);
-  assign rc_block = blocks(cfg_t_rc, 1'b0, 1'b0);
+  assign act_act_slots = act_slots_left(act_act_q, 1'b0);
+  assign act_act_block = act_blocks(act_act_q, 1'b0);
   assign ras_slots = slots_left(cfg_t_ras, 1'b0);
   assign ras_block = blocks(cfg_t_ras, 1'b0, 1'b0);
-  assign rp_slots = slots_left(cfg_t_rp, 1'b0);
-  assign rp_block = blocks(cfg_t_rp, 1'b0, 1'b0);
+  assign pre_act_slots = act_slots_left(pre_act_q, 1'b0);
+  assign pre_act_block = act_blocks(pre_act_q, 1'b0);
   assign rfcpb_slots = slots_left(cfg_t_rfcpb, 1'b0);
   assign rfcpb_block = blocks(cfg_t_rfcpb, 1'b0, 1'b0);
   assign rcd_slots = slots_left(cfg_t_rcd, 1'b0);
@@ -234,10 +276,10 @@ module rsd_bank #(
       assign rtp_block[s] = blocks(cfg_t_rtp, s[0], 1'b0);
       assign wrpre_slots[s*RSD_TIMER_W+:RSD_TIMER_W] = slots_left(cfg_t_wr2pre, s[0]);
       assign wrpre_block[s] = blocks(cfg_t_wr2pre, s[0], 1'b0);
-      assign rd_act_slots[s*RSD_TIMER_W+:RSD_TIMER_W] = slots_left(rd_act_q, s[0]);
-      assign rd_act_block[s] = blocks(rd_act_q, s[0], 1'b0);
-      assign wr_act_slots[s*RSD_TIMER_W+:RSD_TIMER_W] = slots_left(wr_act_q, s[0]);
-      assign wr_act_block[s] = blocks(wr_act_q, s[0], 1'b0);
+      assign rd_act_slots[s*ACT_W+:ACT_W] = act_slots_left(rd_act_q, s[0]);
+      assign rd_act_block[s] = act_blocks(rd_act_q, s[0]);
+      assign wr_act_slots[s*ACT_W+:ACT_W] = act_slots_left(wr_act_q, s[0]);
+      assign wr_act_block[s] = act_blocks(wr_act_q, s[0]);
       assign ccdl_slots[s*RSD_TIMER_W+:RSD_TIMER_W] = slots_left(cfg_t_ccdl, s[0]);
       assign wtrl_slots[s*RSD_TIMER_W+:RSD_TIMER_W] = slots_left(cfg_t_wr2rdl, s[0]);
       assign wtrs_slots[s*RSD_TIMER_W+:RSD_TIMER_W] = slots_left(cfg_t_wr2rds, s[0]);
@@ -537,7 +579,8 @@ module rsd_bank #(
 
       rsd_bank_entry #(
           .ROW_W  (ROW_W),
-          .TIMER_W(RSD_TIMER_W)
+          .TIMER_W(RSD_TIMER_W),
+          .ACT_W  (ACT_W)
       ) u_entry (
           .clk(clk),
           .rst_n(rst_n),
@@ -550,14 +593,14 @@ module rsd_bank #(
           .cmd_col_ap(sc_col_ap[col_slot]),
           .cmd_col_slot(col_slot),
           .cmd_row(sc_row_row),
-          .rc_slots(rc_slots),
-          .rc_block(rc_block),
+          .act_act_slots(act_act_slots),
+          .act_act_block(act_act_block),
           .ras_slots(ras_slots),
           .ras_block(ras_block),
           .rcd_slots(rcd_slots),
           .rcd_block(rcd_block),
-          .rp_slots(rp_slots),
-          .rp_block(rp_block),
+          .pre_act_slots(pre_act_slots),
+          .pre_act_block(pre_act_block),
           .rfcpb_slots(rfcpb_slots),
           .rfcpb_block(rfcpb_block),
           .rtp_slots(rtp_slots),

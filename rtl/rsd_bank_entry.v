@@ -1,7 +1,8 @@
 // Open row and timers of one bank.
 module rsd_bank_entry #(
     parameter integer ROW_W   = 15,
-    parameter integer TIMER_W = 9
+    parameter integer TIMER_W = 9,
+    parameter integer ACT_W   = 10
 ) (
     clk,
     rst_n,
@@ -14,14 +15,14 @@ module rsd_bank_entry #(
     cmd_col_ap,
     cmd_col_slot,
     cmd_row,
-    rc_slots,
-    rc_block,
+    act_act_slots,
+    act_act_block,
     ras_slots,
     ras_block,
     rcd_slots,
     rcd_block,
-    rp_slots,
-    rp_block,
+    pre_act_slots,
+    pre_act_block,
     rfcpb_slots,
     rfcpb_block,
     rtp_slots,
@@ -57,23 +58,23 @@ module rsd_bank_entry #(
   input wire [ROW_W-1:0] cmd_row;
 
   // LOAD VALUES SHARED BY ALL BANKS
-  input wire [TIMER_W-1:0] rc_slots;
-  input wire rc_block;
+  input wire [ACT_W-1:0] act_act_slots;  // through tRC, and through tRAS and tRP
+  input wire act_act_block;
   input wire [TIMER_W-1:0] ras_slots;
   input wire ras_block;
   input wire [TIMER_W-1:0] rcd_slots;
   input wire [SLOTS-1:0] rcd_block;
-  input wire [TIMER_W-1:0] rp_slots;
-  input wire rp_block;
+  input wire [ACT_W-1:0] pre_act_slots;  // through tRP, at least the reopen distance
+  input wire pre_act_block;
   input wire [TIMER_W-1:0] rfcpb_slots;
   input wire rfcpb_block;
   input wire [SLOTS*TIMER_W-1:0] rtp_slots;  // [slot]
   input wire [SLOTS-1:0] rtp_block;
   input wire [SLOTS*TIMER_W-1:0] wrpre_slots;
   input wire [SLOTS-1:0] wrpre_block;
-  input wire [SLOTS*TIMER_W-1:0] rd_act_slots;  // through tRTP and tRP
+  input wire [SLOTS*ACT_W-1:0] rd_act_slots;  // through tRTP and tRP
   input wire [SLOTS-1:0] rd_act_block;
-  input wire [SLOTS*TIMER_W-1:0] wr_act_slots;  // through write to precharge and tRP
+  input wire [SLOTS*ACT_W-1:0] wr_act_slots;  // through write to precharge and tRP
   input wire [SLOTS-1:0] wr_act_block;
 
   // STATE AFTER THIS CLOCK
@@ -98,14 +99,15 @@ module rsd_bank_entry #(
   wire pre_load_block;
 
   wire act_load_valid;
-  wire [TIMER_W-1:0] act_load_slots;
+  wire [ACT_W-1:0] act_load_slots;
   wire act_load_block;
-  wire [TIMER_W-1:0] col_act_slots;
+  wire [ACT_W-1:0] col_act_slots;
   wire col_act_block;
+  wire [ACT_W-1:0] rfcpb_act_slots;
   // No timer count feeds another timer.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [TIMER_W-1:0] pre_count_next;
-  wire [TIMER_W-1:0] act_count_next;
+  wire [ACT_W-1:0] act_count_next;
   wire [TIMER_W-1:0] rcd_count_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -137,22 +139,23 @@ module rsd_bank_entry #(
   );
 
   // ACTIVATE TIMER
-  // Every column loads its limit through the precharge and tRP, so the start
-  // of an auto-precharge is never rounded on its own. Its tRAS side is left
-  // to tRC, which covers tRAS plus tRP. A load while the row stays open is
-  // harmless because a later PRE must wait out the same limit less tRP.
-  assign col_act_slots = cmd_col_write ? wr_act_slots[cmd_col_slot*TIMER_W+:TIMER_W] :
-      rd_act_slots[cmd_col_slot*TIMER_W+:TIMER_W];
+  // Every column loads its limit through the precharge and tRP, and the ACT
+  // loads tRAS plus tRP beside tRC, so the start of an auto-precharge is
+  // never rounded on its own. A load while the row stays open is harmless
+  // because a later PRE must wait out the same limit less tRP.
+  assign col_act_slots = cmd_col_write ? wr_act_slots[cmd_col_slot*ACT_W+:ACT_W] :
+      rd_act_slots[cmd_col_slot*ACT_W+:ACT_W];
   assign col_act_block = cmd_col_write ? wr_act_block[cmd_col_slot] : rd_act_block[cmd_col_slot];
+  assign rfcpb_act_slots = {{(ACT_W - TIMER_W) {1'b0}}, rfcpb_slots};
 
   assign act_load_valid = cmd_act | pre_any | cmd_refpb | cmd_col;
-  assign act_load_slots = cmd_act ? rc_slots : pre_any ? rp_slots : cmd_refpb ? rfcpb_slots :
-      col_act_slots;
-  assign act_load_block = cmd_act ? rc_block : pre_any ? rp_block : cmd_refpb ? rfcpb_block :
-      col_act_block;
+  assign act_load_slots = cmd_act ? act_act_slots : pre_any ? pre_act_slots :
+      cmd_refpb ? rfcpb_act_slots : col_act_slots;
+  assign act_load_block = cmd_act ? act_act_block : pre_any ? pre_act_block :
+      cmd_refpb ? rfcpb_block : col_act_block;
 
   rsd_bank_timer #(
-      .TIMER_W(TIMER_W),
+      .TIMER_W(ACT_W),
       .READY_SLOTS(1)
   ) u_act_timer (
       .clk(clk),

@@ -56,6 +56,8 @@ module rsd_bank_checker #(
   localparam integer TIME_W = 32;
   localparam logic [TIME_W-1:0] START = 32'd4096;  // every limit met at reset
   localparam logic [TIME_W-1:0] TCCDS = 32'd1;
+  // A bank reopens no sooner than six slots after it closed, whatever tRP holds.
+  localparam logic [TIME_W-1:0] REOPEN = 32'd6;
 
   typedef logic [TIME_W-1:0] stamp_t;
 
@@ -95,6 +97,7 @@ module rsd_bank_checker #(
   stamp_t last_act[NUM_BANKS];
   stamp_t last_pre[NUM_BANKS];
   stamp_t autopre[NUM_BANKS];
+  stamp_t last_close[NUM_BANKS];
   stamp_t last_rd[NUM_BANKS];
   stamp_t last_wr[NUM_BANKS];
   stamp_t last_refpb[NUM_BANKS];
@@ -118,6 +121,7 @@ module rsd_bank_checker #(
         last_act[b] <= '0;
         last_pre[b] <= '0;
         autopre[b] <= '0;
+        last_close[b] <= '0;
         last_rd[b] <= '0;
         last_wr[b] <= '0;
         last_refpb[b] <= '0;
@@ -153,12 +157,14 @@ module rsd_bank_checker #(
       if (row_pre) begin
         shadow_open[sc_row_bank] <= 1'b0;
         last_pre[sc_row_bank] <= now;
+        last_close[sc_row_bank] <= now;
       end
       if (row_prea) begin
         for (int b = 0; b < NUM_BANKS; b++) begin
           if (shadow_open[b]) begin
             shadow_open[b] <= 1'b0;
             last_pre[b] <= now;
+            last_close[b] <= now;
           end
         end
       end
@@ -191,6 +197,7 @@ module rsd_bank_checker #(
           end
           if (sc_col_ap[s]) begin
             shadow_open[col_bank(s)] <= 1'b0;
+            last_close[col_bank(s)] <= now + s;
             autopre[col_bank(
                 s
             )] <= later(
@@ -274,21 +281,20 @@ module rsd_bank_checker #(
     for (int s = 0; s < SLOTS; s++) chan_ok[s] = !in_sr && now + s >= chan_free;
     for (int b = 0; b < NUM_BANKS; b++) begin
       stamp_t precharged;
-      stamp_t col_closed;
       stamp_t col_ready;
-      // An auto-precharge reopens the bank tRP after its start. Its ACT side
-      // is left to tRC and its column side adds the two counts.
-      col_closed = later(after(last_rd[b], cfg_t_rtp), after(last_wr[b], cfg_t_wr2pre));
+      // Each limit on its own: tRC from the ACT, tRP from a PRE or from the
+      // start of an auto-precharge, and tRFCpb from a REFpb.
       precharged = later(
         later(
           after(last_act[b], cfg_t_rc), after(last_pre[b], cfg_t_rp)
         ),
         later(
-          after(col_closed, cfg_t_rp), after(last_refpb[b], cfg_t_rfcpb))
+          after(autopre[b], cfg_t_rp), after(last_refpb[b], cfg_t_rfcpb))
       );
       idle[b] = !shadow_open[b] && now >= precharged;
       refpb_apart[b] = int'(last_refpb_bank) == b || now >= after(any_refpb, cfg_t_rrefd);
-      act_legal[b] = chan_ok[0] && idle[b] && refpb_apart[b] && now >= after(any_act, cfg_t_rrds) &&
+      act_legal[b] = chan_ok[0] && idle[b] && refpb_apart[b] && now >= last_close[b] + REOPEN &&
+          now >= after(any_act, cfg_t_rrds) &&
           now >= after(bg_act[bg_of(b)], cfg_t_rrdl) && now >= after(act_hist[3], cfg_t_faw);
       refpb_legal[b] = chan_ok[0] && idle[b] && refpb_apart[b];
       pre_legal[b] = chan_ok[0] && shadow_open[b] && now >= after(last_act[b], cfg_t_ras) &&
@@ -311,13 +317,6 @@ module rsd_bank_checker #(
       all_idle   = all_idle && idle[b];
     end
   end
-
-  // TIMING SET
-  // tRC must cover tRAS plus tRP in real time. The counts are rounded up
-  // separately, so their sum may exceed the tRC count by one slot.
-  a_trc_covers_tras_trp :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   int'(cfg_t_rc) + 1 >= int'(cfg_t_ras) + int'(cfg_t_rp));
 
   // FLAGS ARE NEVER OPTIMISTIC
   // A flag of the last clock promises legality in this one.

@@ -93,9 +93,9 @@ module rsd_bank_formal_props #(
   assign need_ckesr = span(cfg_t_ckesr, 9'd0);
   assign need_mrd = span(cfg_t_mrd, 9'd0);
 
-  // A closed bank is precharged once every close it can have had is tRP old. A close forced by tRAS
-  // ends tRP later, which tRC covers in real time; tRAS and tRP rounded apart would add a slot.
-  assign need_act_done = span(cfg_t_rc, 9'd0);
+  // A closed bank is precharged once every close it can have had is tRP old. An auto-precharge starts
+  // no earlier than tRAS after the ACT, so the ACT side needs tRAS plus tRP as well as tRC.
+  assign need_act_done = (span(cfg_t_ras, cfg_t_rp) > need_rc) ? span(cfg_t_ras, cfg_t_rp) : need_rc;
   assign need_rd_done = span(cfg_t_rtp, cfg_t_rp);
   assign need_wr_done = span(cfg_t_wr2pre, cfg_t_rp);
 

@@ -3,7 +3,7 @@ module bank_legal_harness #(
     parameter integer NUM_BANKS = 4,
     parameter integer ROW_W = 15,
     parameter integer AGE_W = 10,
-    parameter integer SMALL_TIMING = 0  // 1: the small timing set below
+    parameter integer SMALL_TIMING = 0  // 1: the small timing set below, 2: the skewed set
 ) (
     input logic clk,
     input logic rst_n,
@@ -72,10 +72,37 @@ module bank_legal_harness #(
     9'd3  // tRCD
   };
 
+  // The skewed set breaks the usual relations between limits: tRC below tRAS
+  // plus tRP and below tRAS, tRP under the six-slot precharge floor, tRRDL
+  // below tRRDS, tFAW below four tRRDS, the same-group write to read below
+  // the other group, tRFCpb below tRC and tRREFD above tRFCpb.
+  localparam logic [LIMITS*9-1:0] SKEW = {
+    9'd0,  // tMRD
+    9'd7,  // tCKESR
+    9'd2,  // tXS
+    9'd6,  // tRREFD
+    9'd3,  // tRFCab
+    9'd2,  // tRFCpb
+    9'd2,  // write to PRE
+    9'd2,  // write to read, same group
+    9'd5,  // write to read, other group
+    9'd1,  // read to write
+    9'd4,  // tRTP
+    9'd1,  // tCCDL
+    9'd5,  // tFAW
+    9'd2,  // tRRDL
+    9'd4,  // tRRDS
+    9'd3,  // tRC
+    9'd6,  // tRAS
+    9'd1,  // tRP
+    9'd1  // tRCD
+  };
+
   genvar i;
   generate
     for (i = 0; i < LIMITS; i = i + 1) begin : g_limit
-      assign limit[i] = (SMALL_TIMING != 0) ? SMALL[i*9+:9] : DEFAULTS[i*9+:9];
+      assign limit[i] = (SMALL_TIMING == 2) ? SKEW[i*9+:9] :
+          (SMALL_TIMING != 0) ? SMALL[i*9+:9] : DEFAULTS[i*9+:9];
     end
   endgenerate
 
@@ -293,7 +320,7 @@ module bank_legal_harness #(
   // induction depth past the longest limit would be far out of reach.
   typedef logic [11:0] sum_t;
 
-  function automatic logic covers(input logic [8:0] count, input logic [AGE_W-1:0] age,
+  function automatic logic covers(input logic [9:0] count, input logic [AGE_W-1:0] age,
                                   input sum_t need);
     covers = sum_t'(count) + sum_t'(age) >= need;
   endfunction
@@ -320,6 +347,7 @@ module bank_legal_harness #(
                               u_props.need_wr2rds));
       l_rd_act : assert (u_bank.rd_act_q >= limit[8] + limit[1]);
       l_wr_act : assert (u_bank.wr_act_q >= limit[12] + limit[1]);
+      l_act_act : assert (u_bank.act_act_q >= limit[3] && u_bank.act_act_q >= limit[2] + limit[1]);
       l_refpb_last : assert (refpb_last_onehot0 == '0);
     end
   end
@@ -363,7 +391,7 @@ module bank_legal_harness #(
           l_pre_wr : assert (covers(u_bank.g_bank[b].u_entry.u_pre_timer.count_q,
                                     u_props.age_wr_q[b], u_props.need_wr2pre));
           l_act_rc : assert (covers(u_bank.g_bank[b].u_entry.u_act_timer.count_q,
-                                    u_props.age_act_q[b], u_props.need_rc));
+                                    u_props.age_act_q[b], u_props.need_act_done));
           l_act_rp : assert (covers(u_bank.g_bank[b].u_entry.u_act_timer.count_q,
                                     u_props.age_pre_q[b], u_props.need_rp));
           l_act_rfcpb : assert (covers(u_bank.g_bank[b].u_entry.u_act_timer.count_q,

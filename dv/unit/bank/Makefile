@@ -12,13 +12,17 @@ VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style 
 	-I$(ROOT)/rtl/include --top-module tb_bank
 
 # Directed tests use the default timing set and need four bank groups
-# except act_to_rd, ccdl_stream and reopen. Random runs use both timing sets.
+# except act_to_rd, ccdl_stream and reopen. Random runs use the default and
+# odd sets, and the plain random run also the sets that break the usual
+# relations between limits (skew), zero every limit (zero), pass 511 slots
+# in the sums (wide) and draw every limit on its own (random).
 DIRECTED_48 := act_to_rd ccdl_stream faw turnaround reopen
 DIRECTED_16 := act_to_rd ccdl_stream faw turnaround reopen
 DIRECTED_4 := act_to_rd ccdl_stream reopen
 RANDOM_48 := random random_few random_reset
 RANDOM_16 := random random_reset
 RANDOM_4 := random random_reset
+EXTRA_SETS := skew zero wide random
 
 .PHONY: run build clean
 
@@ -33,6 +37,7 @@ run: build
 	  runs=""; \
 	  for t in $$directed; do runs="$$runs $$t:default"; done; \
 	  for t in $$random; do runs="$$runs $$t:default $$t:odd"; done; \
+	  for set in $(EXTRA_SETS); do runs="$$runs random:$$set"; done; \
 	  for r in $$runs; do \
 	    t=$${r%%:*}; set=$${r##*:}; log=$(BUILD)/b$$n/$$t.$$set.log; \
 	    $(BUILD)/b$$n/Vtb_bank +test=$$t +timing=$$set > $$log 2>&1; rc=$$?; \

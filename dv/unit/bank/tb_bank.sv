@@ -9,6 +9,7 @@ module tb_bank;
   localparam integer SLOTS = RSD_NUM_SLOTS;
   localparam integer BG_COUNT = 4;
   localparam longint NEVER = -64'sd1000000000000;
+  localparam longint REOPEN_PS = 6 * RSD_SLOT_PS;
 
   // COMMAND KINDS OF THE MODEL
   typedef enum int {
@@ -132,6 +133,146 @@ module tb_bank;
     cfg_t_mrd = to_slots(t_mrd);
   endtask
 
+  // A set that breaks every usual relation between limits: tRC below tRAS
+  // and below tRAS plus tRP, tRRDL below tRRDS, tFAW below four tRRDS, the
+  // same-group write to read below the other group, tRFCpb below tRC and
+  // tRREFD above tRFCpb.
+  task automatic load_skew_timing();
+    t_rcd = 2500;
+    t_rp = 30000;
+    t_ras = 40000;
+    t_rc = 20000;
+    t_rrds = 6000;
+    t_rrdl = 2500;
+    t_faw = 5000;
+    t_ccds = RSD_TCCDS_PS;
+    t_ccdl = 1250;
+    t_rtp = 12000;
+    t_rd2wr = 1250;
+    t_wr2rds = 15000;
+    t_wr2rdl = 3750;
+    t_wr2pre = 2500;
+    t_rfcpb = 3000;
+    t_rfcab = 5000;
+    t_rrefd = 40000;
+    t_xs = 2500;
+    t_ckesr = 50000;
+    t_mrd = 0;
+    slots_from_ps();
+  endtask
+
+  // Every limit zero.
+  task automatic load_zero_timing();
+    t_rcd = 0;
+    t_rp = 0;
+    t_ras = 0;
+    t_rc = 0;
+    t_rrds = 0;
+    t_rrdl = 0;
+    t_faw = 0;
+    t_ccds = RSD_TCCDS_PS;
+    t_ccdl = 0;
+    t_rtp = 0;
+    t_rd2wr = 0;
+    t_wr2rds = 0;
+    t_wr2rdl = 0;
+    t_wr2pre = 0;
+    t_rfcpb = 0;
+    t_rfcab = 0;
+    t_rrefd = 0;
+    t_xs = 0;
+    t_ckesr = 0;
+    t_mrd = 0;
+    slots_from_ps();
+  endtask
+
+  // Long limits up to the 511-slot field, where the sums through an
+  // auto-precharge pass 511 slots (tRAS plus tRP, tRTP plus tRP and write
+  // to precharge plus tRP).
+  task automatic load_wide_timing();
+    t_rcd = 100000;
+    t_rp = 500000;
+    t_ras = 600000;
+    t_rc = 50000;
+    t_rrds = 2500;
+    t_rrdl = 5000;
+    t_faw = 200000;
+    t_ccds = RSD_TCCDS_PS;
+    t_ccdl = 20000;
+    t_rtp = 630000;
+    t_rd2wr = 50000;
+    t_wr2rds = 30000;
+    t_wr2rdl = 60000;
+    t_wr2pre = 638750;
+    t_rfcpb = 300000;
+    t_rfcab = 638750;
+    t_rrefd = 20000;
+    t_xs = 638750;
+    t_ckesr = 600000;
+    t_mrd = 100000;
+    slots_from_ps();
+  endtask
+
+  // Each limit drawn on its own from the seed, mostly short and sometimes
+  // up to the longest the field holds, with no relation kept between them.
+  function automatic longint random_limit();
+    int unsigned r = rnd();
+    case (r % 8)
+      0: return 0;
+      1: return longint'(rnd() % 638751);
+      default: return longint'(rnd() % 40001);
+    endcase
+  endfunction
+
+  task automatic load_random_timing();
+    t_rcd = random_limit();
+    t_rp = random_limit();
+    t_ras = random_limit();
+    t_rc = random_limit();
+    t_rrds = random_limit();
+    t_rrdl = random_limit();
+    t_faw = random_limit();
+    t_ccds = RSD_TCCDS_PS;
+    t_ccdl = random_limit();
+    t_rtp = random_limit();
+    t_rd2wr = random_limit();
+    t_wr2rds = random_limit();
+    t_wr2rdl = random_limit();
+    t_wr2pre = random_limit();
+    t_rfcpb = random_limit();
+    t_rfcab = random_limit();
+    t_rrefd = random_limit();
+    t_xs = random_limit();
+    t_ckesr = random_limit();
+    t_mrd = random_limit();
+    slots_from_ps();
+    $display("INFO random timing set in ps: tRCD %0d tRP %0d tRAS %0d tRC %0d tRRDS %0d tRRDL %0d tFAW %0d tCCDL %0d tRTP %0d RD2WR %0d WR2RDS %0d WR2RDL %0d WR2PRE %0d tRFCpb %0d tRFCab %0d tRREFD %0d tXS %0d tCKESR %0d tMRD %0d",
+             t_rcd, t_rp, t_ras, t_rc, t_rrds, t_rrdl, t_faw, t_ccdl, t_rtp, t_rd2wr, t_wr2rds,
+             t_wr2rdl, t_wr2pre, t_rfcpb, t_rfcab, t_rrefd, t_xs, t_ckesr, t_mrd);
+  endtask
+
+  task automatic slots_from_ps();
+    cfg_t_rcd = to_slots(t_rcd);
+    cfg_t_rp = to_slots(t_rp);
+    cfg_t_ras = to_slots(t_ras);
+    cfg_t_rc = to_slots(t_rc);
+    cfg_t_rrds = to_slots(t_rrds);
+    cfg_t_rrdl = to_slots(t_rrdl);
+    cfg_t_faw = to_slots(t_faw);
+    cfg_t_ccdl = to_slots(t_ccdl);
+    cfg_t_rtp = to_slots(t_rtp);
+    cfg_t_rd2wr = to_slots(t_rd2wr);
+    cfg_t_wr2rds = to_slots(t_wr2rds);
+    cfg_t_wr2rdl = to_slots(t_wr2rdl);
+    cfg_t_wr2pre = to_slots(t_wr2pre);
+    cfg_t_rfcpb = to_slots(t_rfcpb);
+    cfg_t_rfcab = to_slots(t_rfcab);
+    cfg_t_rrefd = to_slots(t_rrefd);
+    cfg_t_xs = to_slots(t_xs);
+    cfg_t_ckesr = to_slots(t_ckesr);
+    cfg_t_mrd = to_slots(t_mrd);
+  endtask
+
   // PORT COMMANDS
   logic sc_row_valid;
   logic [RSD_ROW_CMD_W-1:0] sc_row_cmd;
@@ -234,6 +375,7 @@ module tb_bank;
   longint m_pre[NUM_BANKS];  // explicit PRE or PREA
   longint m_autopre[NUM_BANKS];  // start of an auto-precharge inside the device
   longint m_reopen[NUM_BANKS];  // next ACT after it, from slot-rounded registers
+  longint m_close[NUM_BANKS];  // last PRE, PREA or auto-precharge column that closed the bank
   longint m_rd[NUM_BANKS];
   longint m_wr[NUM_BANKS];
   longint m_refpb[NUM_BANKS];
@@ -253,6 +395,7 @@ module tb_bank;
       m_pre[b] = NEVER;
       m_autopre[b] = NEVER;
       m_reopen[b] = NEVER;
+      m_close[b] = NEVER;
       m_rd[b] = NEVER;
       m_wr[b] = NEVER;
       m_refpb[b] = NEVER;
@@ -296,14 +439,20 @@ module tb_bank;
     return slot_time(t_wr2pre) + slot_time(t_rp);
   endfunction
 
-  // The design gets each limit as a register of whole slots, so a column
-  // to ACT limit through an auto-precharge can only be the sum of two
-  // rounded registers. The rounded time allows exactly that and nothing
-  // else. The ACT to ACT side stays exact because tRC covers tRAS plus tRP.
+  function automatic longint act_to_act_ps();
+    return slot_time(t_ras) + slot_time(t_rp);
+  endfunction
+
+  // The design gets each limit as a register of whole slots, so an ACT
+  // after an auto-precharge can only wait for sums of two rounded registers
+  // (tRAS plus tRP from the ACT, and the column's limit plus tRP). The
+  // rounded time allows exactly that and nothing else.
   function automatic longint precharged_at(int b, bit rounded);
     longint t = max2(m_pre[b] + t_rp, m_act[b] + t_rc);
     if (m_autopre[b] != NEVER) t = max2(t, m_autopre[b] + t_rp);
     if (m_autopre[b] != NEVER && rounded) t = max2(t, m_reopen[b]);
+    // The controller reopens a bank no sooner than six slots after it closed, whatever tRP holds.
+    if (m_close[b] != NEVER) t = max2(t, m_close[b] + REOPEN_PS);
     return max2(t, m_refpb[b] + t_rfcpb);
   endfunction
 
@@ -382,13 +531,15 @@ module tb_bank;
       end
       K_PRE: begin
         m_open[b] = 0;
-        m_pre[b]  = t;
+        m_pre[b] = t;
+        m_close[b] = t;
       end
       K_PREA: begin
         for (int i = 0; i < NUM_BANKS; i++) begin
           if (m_open[i]) begin
             m_open[i] = 0;
-            m_pre[i]  = t;
+            m_pre[i] = t;
+            m_close[i] = t;
           end
         end
       end
@@ -411,8 +562,10 @@ module tb_bank;
         // Auto-precharge waits for tRAS and for every column since the ACT.
         if (ap) begin
           m_open[b] = 0;
+          m_close[b] = t;
           m_autopre[b] = max2(m_act[b] + t_ras, max2(m_rd[b] + t_rtp, m_wr[b] + t_wr2pre));
-          m_reopen[b] = max2(m_rd[b] + rd_to_act_ps(), m_wr[b] + wr_to_act_ps());
+          m_reopen[b] = max2(m_act[b] + act_to_act_ps(),
+                             max2(m_rd[b] + rd_to_act_ps(), m_wr[b] + wr_to_act_ps()));
         end
       end
       K_REFAB: m_refab = t;
@@ -893,10 +1046,12 @@ module tb_bank;
 
   // Waits for the ACT flag of bank b after a column with auto-precharge at
   // col_time and fails unless it rises in the first clock that meets tRC
-  // from the ACT and the column's limit through the precharge and tRP.
+  // and tRAS plus tRP from the ACT and the column's limit through the
+  // precharge and tRP.
   task automatic expect_reopen(string what, int b, int act_clock, longint col_time,
                                longint col_to_act);
-    longint due = max2(longint'(act_clock) * RSD_CLOCK_PS + t_rc, col_time + col_to_act);
+    longint act_time = longint'(act_clock) * RSD_CLOCK_PS;
+    longint due = max2(max2(act_time + t_rc, act_time + act_to_act_ps()), col_time + col_to_act);
     longint due_clock = (due + RSD_CLOCK_PS - 1) / RSD_CLOCK_PS;
     string msg;
     int n = 0;
@@ -940,7 +1095,20 @@ module tb_bank;
   endtask
 
   // RANDOM RUN
+  // Quiet phases last 200 clocks, or three times the longest limit where
+  // that is longer, so that every bank can close and settle in them.
+  function automatic int quiet_clocks();
+    longint longest = 0;
+    longint limits[19] = '{t_rcd, t_rp, t_ras, t_rc, t_rrds, t_rrdl, t_faw, t_ccdl, t_rtp, t_rd2wr,
+                           t_wr2rds, t_wr2rdl, t_wr2pre, t_rfcpb, t_rfcab, t_rrefd, t_xs, t_ckesr,
+                           t_mrd};
+    foreach (limits[i]) longest = max2(longest, limits[i]);
+    longest = (longest + RSD_CLOCK_PS - 1) / RSD_CLOCK_PS;
+    return (longest > 150) ? 3 * int'(longest) : 200;
+  endfunction
+
   task automatic run_random(int clocks, int banks, int reset_every);
+    int quiet = quiet_clocks();
     focus_banks = banks;
     for (int n = 0; n < clocks; n++) begin
       if (reset_every > 0 && n > 0 && n % reset_every == 0) begin
@@ -950,7 +1118,7 @@ module tb_bank;
         @(negedge clk);
         rst_n = 1;
       end
-      if (n % 1500 >= 1300) plan_quiet();
+      if (n % (1300 + quiet) >= 1300) plan_quiet();
       else plan_random();
       next_clock();
     end
@@ -969,9 +1137,15 @@ module tb_bank;
     if (rng_state == 0) rng_state = 1;
     for (int i = 0; i < 10; i++) issued[i] = 0;
     write_mode = 0;
-    if (timing_set == "odd") load_odd_timing();
-    else load_default_timing();
-    if (t_rc < t_ras + t_rp) fail("the timing set has tRC below tRAS plus tRP");
+    case (timing_set)
+      "default": load_default_timing();
+      "odd": load_odd_timing();
+      "skew": load_skew_timing();
+      "zero": load_zero_timing();
+      "wide": load_wide_timing();
+      "random": load_random_timing();
+      default: fail($sformatf("unknown timing set %s", timing_set));
+    endcase
     clear_plan();
     reset_dut();
     for (int i = 0; i < 10; i++) issued[i] = 0;
