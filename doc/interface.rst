@@ -349,16 +349,71 @@ first, and at least one read entry stays reserved for them.
 Age cap
 -------
 
-The wait of a request runs from the clock its chunk is accepted into a PC queue to the clock of its last column
-command. The cap is a register (4,096 clocks by default). An entry turns urgent at the cap minus the
-worst-case service time S of an urgent entry, and urgent entries are served oldest first. For the default
-configuration S is bounded by one full queue pair on one bank, each chunk needing PRE, ACT and a column command
-(tRC, 18 clocks each), plus refresh at the 4x rate and the turnarounds. With 64 entries this is at most
-1,152 clocks of row cycles, 396 clocks of refresh (four REFpb of 64 clocks and one REFab of 140) and 64 clocks
-of turnaround. We set S to 1,792 clocks, so an entry turns urgent after 2,304 clocks. Time spent in a PHY update or in self-refresh exit is excluded from
-the wait. A request that passes the cap sets the sticky age-cap error bit.
+Every request completes within the age cap, a register of 4,096 clocks by default. The wait of a request is
+the number of counted clocks after the clock in which its chunk is accepted into a PC queue and before the
+clock of its last column command. A column served by a forwarding copy counts as issued in the clock its copy
+completes. A request whose wait reaches the cap while it still has a column to issue sets the sticky AGE_CAP
+error bit. The wait seen at the AXI port adds the split, the R drain and any R backpressure from the master.
 
-The wait seen at the AXI port adds the split, the R drain and any R backpressure from the master.
+Every clock counts except the following, which are left out of the wait of every request of the PC:
+
+- An update clock, in which phy_update_req, phy_update_ack or ctrl_update_req is set at the port. A
+  PHY-initiated update therefore runs from the clock its request rises to the last clock its ack is set, so
+  its quiesce and any forced refresh before the ack are left out. When the PHY raises the next request one clock
+  after dropping the last, the ack is still set in the clock the request is low, and no clock of the train
+  counts.
+- A self-refresh clock of the PC, from the clock after its SRE on the row slot to the last clock of tXS after
+  its SRX, which is the SRX clock plus tXS rounded up to whole clocks (144 clocks in the default set).
+
+The quiesce before a controller-initiated update counts, because ctrl_update_req rises only once the channel is
+quiet, and so do the clocks in which a PC waits for its SRE. The service time below covers both.
+
+Urgency
+~~~~~~~
+
+An entry turns urgent when its wait reaches the cap minus the service time S. Urgent entries of one direction
+are served oldest first, ahead of everything but a forced refresh:
+
+- an urgent entry may precharge a row that still has non-urgent hits, and columns of non-urgent entries stay
+  off its bank until the PRE has gone;
+- no row is opened for a non-urgent entry of a bank where an urgent entry waits;
+- unforced refresh waits while an urgent entry needs an ACT or a PRE, because each REFpb delays every other
+  bank's ACT by tRREFD;
+- urgent entries hold the read/write mode against the watermarks.
+
+S is the worst-case time from the clock an entry turns urgent to its last column command, in counted clocks.
+We derive it for the default timing set at the 4x refresh rate, with both queues full of chunks of four
+columns on the entry's bank, each to its own row. Row commands sit on even slots, so a row cycle ends on a
+whole clock.
+
+==================================== ================================================================ ========
+Term                                 Derivation (slots of 1.25 ns)                                    Clocks
+==================================== ================================================================ ========
+Read row cycle, 32 reads             ACT, RDs at 12 to 18 (tRCD, 3 x tCCDL), PRE at max(tRAS 25,      608
+                                     18 + tRTP 4) on slot 26, next ACT after tRP 12 at slot 38, so 19
+                                     clocks each
+Write row cycle, 32 writes           WRs at 12 to 18, PRE at max(tRAS 25, 18 + WR to PRE 18) = 36,    768
+                                     next ACT at 48, so 24 clocks each
+Turnarounds                          one per entry, WR to RD in one bank group (11 slots, 6 clocks)   384
+                                     for each of 64 entries
+Forced refresh of the bank, per      forced PRE up to tRAS 25 after the ACT, tRP 12, tRFCpb 128, new  89
+tick                                 ACT and tRCD 12 before the columns resume, 177 slots
+All-bank fallback, once              PREA up to 25, tRP 12, tRFCab 280, ACT and tRCD 12, 329 slots    165
+Unforced REFpb, once                 issued before the entry needed its row command, tRREFD 7         4
+Self-refresh entry, once             the SRE waits for the REFab paid before it (tRFCab 280)          141
+Controller update quiesce, twice     96 clocks each, for UPDATE_INTERVAL of at least S                192
+==================================== ================================================================ ========
+
+The fixed terms add up to 608 + 768 + 384 + 165 + 4 + 141 + 192 = 2,262 clocks. At the 4x rate a tick
+comes every tREFI / 4 = 780 slots (390 clocks), and a forced refresh lowers the bank's debt by one, so the
+bank takes at most one forced refresh per tick. A window of S clocks holds at most floor(S / 390) + 1 ticks,
+which gives S = 2,262 + 89 x (floor(S / 390) + 1). With eight ticks S = 2,262 + 712 = 2,974, and
+floor(2,974 / 390) + 1 = 8 confirms the count. We set S to 3,000 clocks (RSD_SERVICE_TIME), so with the
+default cap an entry turns urgent after 1,096 clocks. A cap below S makes every entry urgent at once.
+
+The bound assumes that the PHY holds each update for no longer than the specification allows and that
+UPDATE_INTERVAL is zero or at least S. The testbench measures the wait of every entry from the port events
+above and fails a run in which any wait reaches the cap.
 
 Refresh
 -------

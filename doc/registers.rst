@@ -50,7 +50,7 @@ Offset  Register         Access Reset      Fields
                                            19:16 hysteresis (2 C)
 0x0C4   SR_IDLE          RW     0x0        15:0 idle clocks before self-refresh, 0 disables
 0x0C8   WATERMARK        RW     depth      5:0 high watermark (3/4 of QUEUE_DEPTH), 13:8 low (1/4)
-0x0CC   AGE_CAP          RW     4096       13:0 age cap in clocks; urgency starts 1,792 clocks earlier
+0x0CC   AGE_CAP          RW     4096       13:0 age cap in clocks; urgency starts 3,000 clocks earlier
 0x0D0   RMW_RESERVE      RW     2          5:0 read entries kept for read-merge-write, at least 1
 0x0D4   UPDATE_INTERVAL  RW     0x0        23:0 clocks between controller-initiated updates, 0 disables
 0x0D8   IDLE_CLOSE       RW     64         8:0 clocks before an idle open row is closed

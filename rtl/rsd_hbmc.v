@@ -265,6 +265,10 @@ module rsd_hbmc #(
   wire init_update_err;
   wire init_ref_enable;
 
+  // AGE HOLD
+  // Queued requests do not age in a clock with an update handshake set at the port.
+  wire age_update_hold = phy_update_req | phy_update_ack | ctrl_update_req;
+
   // AXI TO PC
   wire [RSD_NUM_PC-1:0] axi_rd_valid;
   wire [RSD_BANK_W-1:0] axi_rd_bank;
@@ -554,6 +558,7 @@ module rsd_hbmc #(
           .cfg_sr_req(cfg_sr_req),
           .init_ref_enable(init_ref_enable),
           .init_stop(init_stop),
+          .age_update_hold(age_update_hold),
           .init_req_valid(init_req_valid),
           .init_req_cmd(init_req_cmd),
           .init_req_mr(init_req_mr),

@@ -63,6 +63,7 @@ module rsd_pc #(
     cfg_sr_req,
     init_ref_enable,
     init_stop,
+    age_update_hold,
     init_req_valid,
     init_req_cmd,
     init_req_mr,
@@ -175,6 +176,7 @@ module rsd_pc #(
   // INITIALIZATION AND CHANNEL STOP
   input wire init_ref_enable;
   input wire init_stop;
+  input wire age_update_hold;  // an update handshake is set at the port
   input wire init_req_valid;
   input wire [RSD_ROW_CMD_W-1:0] init_req_cmd;
   input wire [RSD_MR_NUM_W-1:0] init_req_mr;
@@ -335,17 +337,9 @@ module rsd_pc #(
   );
 
   // AGE HOLD
-  // Queued requests do not age during a PHY update or a self-refresh exit. The hold is registered
-  // and so lags the stop by a clock at both ends.
-  reg age_hold_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      age_hold_q <= 1'b0;
-    end else begin
-      age_hold_q <= init_stop || ref_sr_busy;
-    end
-  end
+  // Queued requests do not age during an update or from SRE to the end of tXS after SRX. The hold
+  // is not registered, so the clocks left out are exactly those of the port events.
+  wire age_hold = age_update_hold || ref_sr_busy;
 
   // HELD BANKS
   // Entries of a bank that refresh holds are hidden from the scheduler, so no row opens for them
@@ -415,7 +409,7 @@ module rsd_pc #(
       .cfg_rmw_reserve (cfg_rmw_reserve),
       .cfg_urgent_age  (cfg_urgent_age),
       .cfg_age_cap     (cfg_age_cap),
-      .pc_age_hold     (age_hold_q),
+      .pc_age_hold     (age_hold),
       .bk_open         (bk_open),
       .bk_row          (bk_row),
       .rq_rd_pend      (rq_rd_pend),

@@ -105,7 +105,7 @@ module rsd_ref #(
   output wire ref_forced_any;
   output wire [1:0] ref_rate;
   output wire ref_in_sr;
-  output wire ref_sr_busy;  // from the SRE request until tXS after SRX
+  output wire ref_sr_busy;  // from the clock after SRE to the end of tXS after SRX
   output wire ref_debt_err;
 
   integer bank;
@@ -468,8 +468,7 @@ module rsd_ref #(
   assign ref_forced_any = |forced_q;
   assign ref_rate = rate_q;
   assign ref_in_sr = sr_state_q == SR_IN || bk_in_sr;
-  assign ref_sr_busy = sr_state_q == SR_ENTER || sr_state_q == SR_IN || sr_state_q == SR_EXIT ||
-      xs_running;
+  assign ref_sr_busy = sr_state_q == SR_IN || sr_state_q == SR_EXIT || xs_running;
   assign ref_debt_err = debt_err_q;
 
 endmodule

@@ -233,6 +233,8 @@ module rsd_sched #(
   wire idle_valid_s1;
   wire [RSD_BANK_W-1:0] idle_bank_s1;
 
+  wire urgent_row_s1;
+
   rsd_sched_state #(
       .NUM_BANKS(NUM_BANKS),
       .QUEUE_DEPTH(QUEUE_DEPTH),
@@ -288,7 +290,8 @@ module rsd_sched #(
       .wr_keep_s1(wr_keep_s1),
       .wr_ahead_s1(wr_ahead_s1),
       .idle_valid_s1(idle_valid_s1),
-      .idle_bank_s1(idle_bank_s1)
+      .idle_bank_s1(idle_bank_s1),
+      .urgent_row_s1(urgent_row_s1)
   );
 
   // ==========================================================================
@@ -457,6 +460,7 @@ module rsd_sched #(
       .init_req_cmd(init_req_cmd),
       .init_req_mr(init_req_mr),
       .init_req_value(init_req_value),
+      .urgent_row_s1(urgent_row_s1),
       .bk_open(bk_open),
       .bk_act_ok(bk_act_ok),
       .bk_pre_ok(bk_pre_ok),

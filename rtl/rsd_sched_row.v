@@ -14,6 +14,7 @@ module rsd_sched_row #(
     init_req_cmd,
     init_req_mr,
     init_req_value,
+    urgent_row_s1,
     bk_open,
     bk_act_ok,
     bk_pre_ok,
@@ -63,6 +64,7 @@ module rsd_sched_row #(
   input wire [RSD_ROW_CMD_W-1:0] init_req_cmd;
   input wire [RSD_MR_NUM_W-1:0] init_req_mr;
   input wire [RSD_MR_VALUE_W-1:0] init_req_value;
+  input wire urgent_row_s1;  // an urgent entry needs an ACT or a PRE
 
   // BANK STATE AND LEGALITY
   input wire [NUM_BANKS-1:0] bk_open;
@@ -211,8 +213,10 @@ module rsd_sched_row #(
   reg init_ack_next;
 
   // A waiting init request holds back unforced refresh, which could otherwise
-  // keep some bank busy and starve an MRS forever.
-  assign ref_go = ref_req_valid & ~sc_ref_ack & ref_legal & (ref_req_forced | ~init_req_valid);
+  // keep some bank busy and starve an MRS forever. An urgent entry that needs a
+  // row command holds it back for the same reason.
+  assign ref_go = ref_req_valid & ~sc_ref_ack & ref_legal &
+      (ref_req_forced | (~init_req_valid & ~urgent_row_s1));
   assign init_go = init_req_valid & ~sc_init_ack & init_legal;
   assign forced_go = ref_go & ref_req_forced;
   assign idle_go = idle_valid_s2 & ~init_stop & pre_ok_pad[idle_bank_s2] & open_pad[idle_bank_s2];

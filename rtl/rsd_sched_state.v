@@ -54,7 +54,8 @@ module rsd_sched_state #(
     wr_keep_s1,
     wr_ahead_s1,
     idle_valid_s1,
-    idle_bank_s1
+    idle_bank_s1,
+    urgent_row_s1
 );
 
   `include "rsd_defs.vh"
@@ -125,6 +126,9 @@ module rsd_sched_state #(
   output reg idle_valid_s1;
   output reg [RSD_BANK_W-1:0] idle_bank_s1;
 
+  // URGENT ROW COMMAND
+  output reg urgent_row_s1;  // an urgent entry needs an ACT or a PRE
+
   // BANK FLAGS OVER ALL BANK CODES
   wire [NUM_CODES-1:0] open_pad;
   wire [NUM_CODES-1:0] act_ok_pad;
@@ -151,6 +155,7 @@ module rsd_sched_state #(
   reg [NUM_CODES-1:0] bank_wr_hit;
   reg [NUM_CODES-1:0] bank_urgent;  // an issuable urgent entry waits
   reg [NUM_CODES-1:0] bank_urgent_hit;
+  reg [NUM_CODES-1:0] bank_urgent_miss;  // an issuable urgent entry needs another row
   integer entry;
 
   always @* begin
@@ -158,6 +163,7 @@ module rsd_sched_state #(
     bank_wr_hit = {NUM_CODES{1'b0}};
     bank_urgent = {NUM_CODES{1'b0}};
     bank_urgent_hit = {NUM_CODES{1'b0}};
+    bank_urgent_miss = {NUM_CODES{1'b0}};
     for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
       if (rd_issue_any[entry] && rq_rd_hit[entry]) begin
         bank_rd_hit[rq_rd_bank[entry*RSD_BANK_W+:RSD_BANK_W]] = 1'b1;
@@ -176,6 +182,12 @@ module rsd_sched_state #(
       end
       if (wr_issue_any[entry] && rq_wr_urgent[entry] && rq_wr_hit[entry]) begin
         bank_urgent_hit[rq_wr_bank[entry*RSD_BANK_W+:RSD_BANK_W]] = 1'b1;
+      end
+      if (rd_issue_any[entry] && rq_rd_urgent[entry] && !rq_rd_hit[entry]) begin
+        bank_urgent_miss[rq_rd_bank[entry*RSD_BANK_W+:RSD_BANK_W]] = 1'b1;
+      end
+      if (wr_issue_any[entry] && rq_wr_urgent[entry] && !rq_wr_hit[entry]) begin
+        bank_urgent_miss[rq_wr_bank[entry*RSD_BANK_W+:RSD_BANK_W]] = 1'b1;
       end
     end
   end
@@ -242,6 +254,8 @@ module rsd_sched_state #(
   // Per-entry_index row needs and column readiness
   // A non-urgent entry_index opens no row in a bank where an urgent entry_index waits. An
   // urgent entry_index may close a row that still has hits, unless one of them is urgent.
+  // Columns of non-urgent entries stay off a bank whose urgent entry needs a PRE, because a
+  // row-hit stream would otherwise push tRTP or write recovery out for as long as it lasts.
   reg [QUEUE_DEPTH-1:0] rd_act_d;
   reg [QUEUE_DEPTH-1:0] rd_pre_d;
   reg [QUEUE_DEPTH-1:0] rd_alive_d;
@@ -250,6 +264,8 @@ module rsd_sched_state #(
   reg [QUEUE_DEPTH-1:0] wr_pre_d;
   reg [QUEUE_DEPTH-1:0] wr_alive_d;
   reg [QUEUE_DEPTH-1:0] wr_keep_d;
+  reg [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rd_col_hold_d;
+  reg [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] wr_col_hold_d;
   reg [RSD_BANK_W-1:0] rd_code;
   reg [RSD_BANK_W-1:0] wr_code;
   integer entry_index;
@@ -266,6 +282,8 @@ module rsd_sched_state #(
           ~(bank_rd_hit[rd_code] | bank_wr_hit[rd_code]));
       rd_alive_d[entry_index] = rd_issue_any[entry_index] & (rq_rd_hit[entry_index] | ~bank_wr_hit[rd_code]);
       rd_keep_d[entry_index] = bank_keep[rd_code];
+      rd_col_hold_d[entry_index*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] = {RSD_CHUNK_COLS{
+          ~rq_rd_urgent[entry_index] & bank_urgent_miss[rd_code] & open_pad[rd_code]}};
 
       wr_act_d[entry_index] = wr_issue_any[entry_index] & ~open_pad[wr_code] & act_ok_pad[wr_code] &
           (rq_wr_urgent[entry_index] | ~bank_urgent[wr_code]);
@@ -274,8 +292,14 @@ module rsd_sched_state #(
           ~(bank_rd_hit[wr_code] | bank_wr_hit[wr_code]));
       wr_alive_d[entry_index] = wr_issue_any[entry_index] & (rq_wr_hit[entry_index] | ~bank_rd_hit[wr_code]);
       wr_keep_d[entry_index] = bank_keep[wr_code];
+      wr_col_hold_d[entry_index*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] = {RSD_CHUNK_COLS{
+          ~rq_wr_urgent[entry_index] & bank_urgent_miss[wr_code] & open_pad[wr_code]}};
     end
   end
+
+  // Unforced refresh waits while an urgent entry needs a row command, because every REFpb
+  // restarts tRREFD for the ACT that the urgent entry waits for.
+  wire urgent_row_d = |bank_urgent_miss;
 
   // Priority matrices
   // Urgent entries go first, then RMW reads, then age. Bit [i*QUEUE_DEPTH+j]
@@ -335,8 +359,9 @@ module rsd_sched_state #(
       idle_q        <= {(NUM_BANKS * RSD_TIMER_W) {1'b0}};
       idle_valid_s1 <= 1'b0;
       idle_bank_s1  <= {RSD_BANK_W{1'b0}};
+      urgent_row_s1 <= 1'b0;
     end else begin
-      rd_issue_s1   <= rq_rd_issue & ~port_rd_mask;
+      rd_issue_s1   <= rq_rd_issue & ~port_rd_mask & ~rd_col_hold_d;
       rd_bank_s1    <= rq_rd_bank;
       rd_row_s1     <= rq_rd_row;
       rd_chunk_s1   <= rq_rd_chunk;
@@ -347,7 +372,7 @@ module rsd_sched_state #(
       rd_alive_s1   <= rd_alive_d;
       rd_keep_s1    <= rd_keep_d;
       rd_ahead_s1   <= rd_ahead_d;
-      wr_issue_s1   <= rq_wr_issue & ~port_wr_mask;
+      wr_issue_s1   <= rq_wr_issue & ~port_wr_mask & ~wr_col_hold_d;
       wr_bank_s1    <= rq_wr_bank;
       wr_row_s1     <= rq_wr_row;
       wr_chunk_s1   <= rq_wr_chunk;
@@ -361,6 +386,7 @@ module rsd_sched_state #(
       idle_q        <= idle_next;
       idle_valid_s1 <= idle_found;
       idle_bank_s1  <= idle_bank;
+      urgent_row_s1 <= urgent_row_d;
     end
   end
 

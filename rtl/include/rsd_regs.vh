@@ -64,8 +64,9 @@ localparam [7:0] RSD_TEMP_2X_RESET = 8'd85;
 localparam [7:0] RSD_TEMP_4X_RESET = 8'd95;
 localparam [3:0] RSD_TEMP_HYST_RESET = 4'd2;
 localparam integer RSD_AGE_CAP_RESET = 4096;
-// Worst-case service time of an urgent entry, derived in the specification's age-cap section.
-localparam integer RSD_SERVICE_TIME = 1792;
+// Worst-case service time of an urgent entry, derived in the specification's age-cap section
+// (2,974 clocks for the default timing set, rounded up).
+localparam integer RSD_SERVICE_TIME = 3000;
 localparam integer RSD_RMW_RESERVE_RESET = 2;
 localparam integer RSD_IDLE_CLOSE_RESET = 64;
 localparam integer RSD_INIT_LEN_RESET = 12;

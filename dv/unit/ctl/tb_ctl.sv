@@ -21,7 +21,7 @@ module tb_ctl;
   localparam int HOLD_LIMIT = 400;  // 1 us
   localparam int MRD_CLOCKS = 6;
   localparam int RP_CLOCKS = 6;
-  localparam int SERVICE_TIME = 1792;
+  localparam int SERVICE_TIME = 3000;
 
   // CLOCK AND RESET
   bit clk = 1'b0;
