@@ -54,8 +54,11 @@ module rsd_rq_checker #(
     input logic [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rq_wr_older,
     input logic pc_age_hold,
     input logic [13:0] cfg_urgent_age,
+    input logic [13:0] cfg_age_cap,
     input logic [QUEUE_DEPTH-1:0] rq_rd_urgent,
     input logic [QUEUE_DEPTH-1:0] rq_wr_urgent,
+    input logic [QUEUE_DEPTH-1:0] rd_free,
+    input logic rq_age_err,
     input logic [1:0] sc_col_valid,
     input logic [1:0] sc_col_write,
     input logic [2*$clog2(QUEUE_DEPTH)-1:0] sc_col_entry,
@@ -306,6 +309,61 @@ module rsd_rq_checker #(
       $past(pc_age_hold, 2) && $past(cfg_urgent_age) == $past(cfg_urgent_age, 2) && $past(cfg_urgent_age) != '0
       |-> (rq_rd_urgent & ~$past(rq_rd_urgent)) == '0 && (rq_wr_urgent & ~$past(rq_wr_urgent)) == '0);
 
+  // WAIT COUNTS
+  // Each entry counts the clocks after its allocation clock in which the hold is low, which is the
+  // wait that the queue's urgency and age-cap error must follow.
+  localparam int WAIT_W = 32;
+  logic [WAIT_W-1:0] rd_wait_q[QUEUE_DEPTH];
+  logic [WAIT_W-1:0] wr_wait_q[QUEUE_DEPTH];
+  logic [QUEUE_DEPTH-1:0] rd_alloc_now;
+  logic [QUEUE_DEPTH-1:0] wr_alloc_now;
+  logic [QUEUE_DEPTH-1:0] rd_urgent_expect;
+  logic [QUEUE_DEPTH-1:0] wr_urgent_expect;
+  logic over_cap_now;
+
+  always_comb begin
+    rd_alloc_now = '0;
+    wr_alloc_now = '0;
+    if (rd_take) rd_alloc_now[rq_rd_entry] = 1'b1;
+    if (rmw_take) rd_alloc_now[rq_rmw_rentry] = 1'b1;
+    if (wr_take) wr_alloc_now[wr_entry] = 1'b1;
+    over_cap_now = 1'b0;
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      rd_urgent_expect[entry] = rd_valid[entry] && !rd_free[entry] && !rd_alloc_now[entry] &&
+          rd_wait_q[entry] >= WAIT_W'(cfg_urgent_age);
+      wr_urgent_expect[entry] = wr_valid[entry] && !wr_free[entry] && !wr_alloc_now[entry] &&
+          wr_wait_q[entry] >= WAIT_W'(cfg_urgent_age);
+      if (rd_valid[entry] && (|rd_pend[entry*COLS+:COLS]) && !rd_alloc_now[entry] &&
+          rd_wait_q[entry] >= WAIT_W'(cfg_age_cap))
+        over_cap_now = 1'b1;
+      if (wr_valid[entry] && (|wr_pend[entry*COLS+:COLS]) && !wr_alloc_now[entry] &&
+          wr_wait_q[entry] >= WAIT_W'(cfg_age_cap))
+        over_cap_now = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+        rd_wait_q[entry] <= '0;
+        wr_wait_q[entry] <= '0;
+      end
+    end else begin
+      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+        if (rd_alloc_now[entry]) rd_wait_q[entry] <= '0;
+        else if (rd_valid[entry] && !pc_age_hold && rd_wait_q[entry] != '1) rd_wait_q[entry] <= rd_wait_q[entry] + 1;
+        if (wr_alloc_now[entry]) wr_wait_q[entry] <= '0;
+        else if (wr_valid[entry] && !pc_age_hold && wr_wait_q[entry] != '1) wr_wait_q[entry] <= wr_wait_q[entry] + 1;
+      end
+    end
+  end
+
+  a_urgent_from_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_rd_urgent == $past(rd_urgent_expect) && rq_wr_urgent == $past(wr_urgent_expect));
+  a_age_err_from_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_age_err == $past(over_cap_now, 2));
+
   // WRITE DATA AND RETURN TAGS
   for (genvar slot = 0; slot < 2; slot++) begin : g_slot
     a_wdata_latency :
@@ -383,8 +441,11 @@ bind rsd_rq rsd_rq_checker #(
     .rq_wr_older(rq_wr_older),
     .pc_age_hold(pc_age_hold),
     .cfg_urgent_age(cfg_urgent_age),
+    .cfg_age_cap(cfg_age_cap),
     .rq_rd_urgent(rq_rd_urgent),
     .rq_wr_urgent(rq_wr_urgent),
+    .rd_free(rd_free),
+    .rq_age_err(rq_age_err),
     .sc_col_valid(sc_col_valid),
     .sc_col_write(sc_col_write),
     .sc_col_entry(sc_col_entry),

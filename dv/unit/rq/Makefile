@@ -7,8 +7,8 @@ RTL := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/rsd_rq.f)) $(ROOT)/rtl/rsd_r
 SOURCES := $(ROOT)/dv/unit/rq/tb_rq.sv $(ROOT)/dv/bind/rsd_rq_checker.sv $(RTL)
 FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -I$(ROOT)/rtl/include --top-module tb_rq
 
-DIRECTED_8 := o1 o3 age_hold
-DIRECTED_32 := o1 o2 o3 age_hold
+DIRECTED_8 := o1 o3 age_hold age_count
+DIRECTED_32 := o1 o2 o3 age_hold age_count
 RANDOM := random random_partial random_spread
 
 .PHONY: run build clean

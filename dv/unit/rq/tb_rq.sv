@@ -121,6 +121,13 @@ module tb_rq;
   int write_pct = 50;
   int row_cmd_pct = 10;
   int hold_seen = 0;
+  bit age_err_allowed = 1'b0;
+  bit age_hold_random = 1'b0;  // toggle the age hold at random every clock
+  bit age_err_q = 1'b0;
+  logic [QUEUE_DEPTH-1:0] rd_urgent_q = '0;
+  logic [QUEUE_DEPTH-1:0] wr_urgent_q = '0;
+  int age_err_rises = 0;
+  int urgent_rises = 0;
   int merge_seen = 0;
   int forward_seen = 0;
   int rmw_seen = 0;
@@ -683,7 +690,13 @@ module tb_rq;
       // STATISTICS
       if (rq_stat_merge) merge_seen++;
       if (rq_stat_forward) forward_seen++;
-      if (rq_age_err) fail("age cap exceeded");
+      if (rq_age_err && !age_err_allowed) fail("age cap exceeded");
+      if (rq_age_err && !age_err_q) age_err_rises++;
+      age_err_q <= rq_age_err;
+      urgent_rises += $countones((rq_rd_urgent & ~rd_urgent_q) | (rq_wr_urgent & ~wr_urgent_q));
+      rd_urgent_q <= rq_rd_urgent;
+      wr_urgent_q <= rq_wr_urgent;
+      if (age_hold_random) pc_age_hold <= $urandom_range(3) == 0;
 
       if (cyc - last_progress > WATCHDOG) begin
         fail("no progress, test hung");
@@ -916,6 +929,23 @@ module tb_rq;
     wait_idle();
   endtask
 
+  // Random traffic under a hold that is set in about one clock of four, with a short urgent age and
+  // cap. The queue checker compares every urgent bit and the age-cap error with its own count of the
+  // clocks without the hold, so this test only makes sure that both were exercised.
+  task automatic test_age_count();
+    cfg_urgent_age = 14'd24;
+    cfg_age_cap = 14'd48;
+    age_err_allowed = 1'b1;
+    age_hold_random = 1'b1;
+    row_cmd_pct = 4;
+    test_random(800);
+    age_hold_random = 1'b0;
+    pc_age_hold <= 1'b0;
+    $display("INFO age_count: %0d urgent entries, %0d age-cap errors", urgent_rises, age_err_rises);
+    if (urgent_rises == 0) fail("no entry turned urgent");
+    if (age_err_rises == 0) fail("no entry reached the cap");
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -950,6 +980,7 @@ module tb_rq;
       "o2": test_o2();
       "o3": test_o3();
       "age_hold": test_age_hold();
+      "age_count": test_age_count();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -1,0 +1,190 @@
+// Age cap of every queue entry, measured from the port events that the specification names.
+module rsd_age_checker #(
+    parameter int QUEUE_DEPTH = 32,
+    parameter int TIMER_W = 9,
+    parameter int AGE_W = 14
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [AGE_W-1:0] cfg_age_cap,
+    input logic [TIMER_W-1:0] cfg_t_xs,
+
+    // UPDATE HANDSHAKES AT THE PORT
+    input logic phy_update_req,
+    input logic phy_update_ack,
+    input logic ctrl_update_req,
+
+    // ROW SLOT OF THIS PC
+    input logic phy_row_valid,
+    input logic [2:0] phy_row_cmd,
+
+    // QUEUE EVENTS OF THIS PC
+    input logic rd_take,
+    input logic [$clog2(QUEUE_DEPTH)-1:0] rd_entry,
+    input logic rmw_take,
+    input logic [$clog2(QUEUE_DEPTH)-1:0] rmw_entry,
+    input logic wr_take,
+    input logic [$clog2(QUEUE_DEPTH)-1:0] wr_entry,
+    input logic [QUEUE_DEPTH-1:0] rd_valid,
+    input logic [QUEUE_DEPTH*4-1:0] rd_pend,
+    input logic [QUEUE_DEPTH-1:0] wr_valid,
+    input logic [QUEUE_DEPTH*4-1:0] wr_pend
+);
+
+  import rsd_tb_pkg::*;
+
+  localparam int COLS = 4;
+  localparam logic [2:0] CMD_SRE = 3'd6;
+  localparam logic [2:0] CMD_SRX = 3'd7;
+
+  // EXCLUDED CLOCKS
+  // Self-refresh runs from the clock after SRE to the last clock of tXS after SRX. tXS is in slots,
+  // two to a clock, rounded up.
+  logic in_sr_q;
+  int xs_left_q;
+  logic update_clock;
+  logic sr_clock;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_sr_q   <= 1'b0;
+      xs_left_q <= 0;
+    end else begin
+      if (phy_row_valid && phy_row_cmd == CMD_SRE) in_sr_q <= 1'b1;
+      if (phy_row_valid && phy_row_cmd == CMD_SRX) begin
+        in_sr_q   <= 1'b0;
+        xs_left_q <= (int'(cfg_t_xs) + 1) / 2;
+      end else if (xs_left_q > 0) begin
+        xs_left_q <= xs_left_q - 1;
+      end
+    end
+  end
+
+  assign update_clock = phy_update_req || phy_update_ack || ctrl_update_req;
+  assign sr_clock = in_sr_q || (phy_row_valid && phy_row_cmd == CMD_SRX) || xs_left_q > 0;
+
+  // WAIT COUNTS
+  // counted_q is the number of counted clocks so far. An entry records it at acceptance, one
+  // clock on, so its wait counts the clocks after the acceptance clock.
+  longint counted_q;
+  longint rd_start[QUEUE_DEPTH];
+  longint wr_start[QUEUE_DEPTH];
+  longint rd_raw[QUEUE_DEPTH];
+  longint wr_raw[QUEUE_DEPTH];
+  longint clock_q;
+  longint next_count;
+  longint wait_max;
+  logic [QUEUE_DEPTH-1:0] rd_over;
+  logic [QUEUE_DEPTH-1:0] wr_over;
+
+  assign next_count = counted_q + ((update_clock || sr_clock) ? 0 : 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counted_q <= 0;
+      clock_q   <= 0;
+    end else begin
+      counted_q <= next_count;
+      clock_q   <= clock_q + 1;
+      if (rd_take) begin
+        rd_start[rd_entry] <= next_count;
+        rd_raw[rd_entry]   <= clock_q;
+      end
+      if (rmw_take) begin
+        rd_start[rmw_entry] <= next_count;
+        rd_raw[rmw_entry]   <= clock_q;
+      end
+      if (wr_take) begin
+        wr_start[wr_entry] <= next_count;
+        wr_raw[wr_entry]   <= clock_q;
+      end
+    end
+  end
+
+  initial wait_max = 0;
+
+  always_comb begin
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      rd_over[entry] = rd_valid[entry] && (|rd_pend[entry*COLS+:COLS]) &&
+          counted_q - rd_start[entry] >= longint'(cfg_age_cap);
+      wr_over[entry] = wr_valid[entry] && (|wr_pend[entry*COLS+:COLS]) &&
+          counted_q - wr_start[entry] >= longint'(cfg_age_cap);
+    end
+  end
+
+  // Worst wait and the first entries over the cap, for the log
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+        if (rd_valid[entry] && (|rd_pend[entry*COLS+:COLS]) && counted_q - rd_start[entry] > wait_max)
+          wait_max = counted_q - rd_start[entry];
+        if (wr_valid[entry] && (|wr_pend[entry*COLS+:COLS]) && counted_q - wr_start[entry] > wait_max)
+          wait_max = counted_q - wr_start[entry];
+        if (rd_over[entry] && counted_q - rd_start[entry] == longint'(cfg_age_cap))
+          fail("age", $sformatf("%m read entry %0d waited %0d counted clocks of %0d since clock %0d", entry,
+                                counted_q - rd_start[entry], clock_q - rd_raw[entry], rd_raw[entry]));
+        if (wr_over[entry] && counted_q - wr_start[entry] == longint'(cfg_age_cap))
+          fail("age", $sformatf("%m write entry %0d waited %0d counted clocks of %0d since clock %0d", entry,
+                                counted_q - wr_start[entry], clock_q - wr_raw[entry], wr_raw[entry]));
+      end
+    end
+  end
+
+  final $display("MEASURE age %m wait_max %0d cap %0d", wait_max, cfg_age_cap);
+
+  a_age_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_over == '0 && wr_over == '0);
+
+endmodule
+
+bind rsd_hbmc rsd_age_checker #(
+    .QUEUE_DEPTH(QUEUE_DEPTH),
+    .TIMER_W(RSD_TIMER_W),
+    .AGE_W(RSD_AGE_W)
+) u_age_checker_pc0 (
+    .clk(clk),
+    .rst_n(rst_n_sync),
+    .cfg_age_cap(cfg_age_cap),
+    .cfg_t_xs(cfg_t_xs),
+    .phy_update_req(phy_update_req),
+    .phy_update_ack(phy_update_ack),
+    .ctrl_update_req(ctrl_update_req),
+    .phy_row_valid(phy_row_valid[0]),
+    .phy_row_cmd(phy_row_cmd[0*3+:3]),
+    .rd_take(g_pc[0].u_pc.u_rq.rd_take),
+    .rd_entry(g_pc[0].u_pc.u_rq.rq_rd_entry),
+    .rmw_take(g_pc[0].u_pc.u_rq.rmw_take),
+    .rmw_entry(g_pc[0].u_pc.u_rq.rq_rmw_rentry),
+    .wr_take(g_pc[0].u_pc.u_rq.wr_take),
+    .wr_entry(g_pc[0].u_pc.u_rq.wr_entry),
+    .rd_valid(g_pc[0].u_pc.u_rq.rd_valid),
+    .rd_pend(g_pc[0].u_pc.u_rq.rd_pend),
+    .wr_valid(g_pc[0].u_pc.u_rq.wr_valid),
+    .wr_pend(g_pc[0].u_pc.u_rq.wr_pend)
+);
+
+bind rsd_hbmc rsd_age_checker #(
+    .QUEUE_DEPTH(QUEUE_DEPTH),
+    .TIMER_W(RSD_TIMER_W),
+    .AGE_W(RSD_AGE_W)
+) u_age_checker_pc1 (
+    .clk(clk),
+    .rst_n(rst_n_sync),
+    .cfg_age_cap(cfg_age_cap),
+    .cfg_t_xs(cfg_t_xs),
+    .phy_update_req(phy_update_req),
+    .phy_update_ack(phy_update_ack),
+    .ctrl_update_req(ctrl_update_req),
+    .phy_row_valid(phy_row_valid[1]),
+    .phy_row_cmd(phy_row_cmd[1*3+:3]),
+    .rd_take(g_pc[1].u_pc.u_rq.rd_take),
+    .rd_entry(g_pc[1].u_pc.u_rq.rq_rd_entry),
+    .rmw_take(g_pc[1].u_pc.u_rq.rmw_take),
+    .rmw_entry(g_pc[1].u_pc.u_rq.rq_rmw_rentry),
+    .wr_take(g_pc[1].u_pc.u_rq.wr_take),
+    .wr_entry(g_pc[1].u_pc.u_rq.wr_entry),
+    .rd_valid(g_pc[1].u_pc.u_rq.rd_valid),
+    .rd_pend(g_pc[1].u_pc.u_rq.rd_pend),
+    .wr_valid(g_pc[1].u_pc.u_rq.wr_valid),
+    .wr_pend(g_pc[1].u_pc.u_rq.wr_pend)
+);
