@@ -363,13 +363,137 @@ The wait seen at the AXI port adds the split, the R drain and any R backpressure
 Refresh
 -------
 
-Each bank has a refresh debt between -8 and +8. A tREFI tick adds one to every bank, and a REFpb lowers its
-bank by one, a REFab every bank by one. Ticks are counted from READY. Each interval runs from the previous
-tick, and a rate change gives the interval under way its new length, so an interval that is already longer
-than the new length ends at once (and the ticks it owes follow one per clock). The tick rate is 1x below 85 C, 2x from 85 C and 4x from 95 C, with
-2 C of hysteresis on the way down. A bank is refreshed early when idle down to -7, and it is forced at debt 6
-(a PRE goes first even over pending row hits). No bank's debt ever leaves -8 to +8. After reset every bank
-starts at the forced level.
+Each bank has a refresh debt between -8 and +8. A tREFI tick adds one to every bank, a REFpb lowers its bank by
+one and a REFab lowers every bank by one. No bank's debt ever leaves -8 to +8, and a debt outside that range
+sets the sticky DEBT_LIMIT error bit. After reset every bank starts at the forced level (6), so the refresh owed
+from before the reset is paid first.
+
+Ticks and rate
+~~~~~~~~~~~~~~
+
+The rate is 1x below 85 C, 2x from 85 C and 4x from 95 C, with 2 C of hysteresis on the way down. The
+thresholds and the hysteresis are fields of TEMP. The rate takes the temperature input of the previous clock
+and is shown in STATUS.
+
+The interval at a rate is tREFI (in slots) shifted right by the rate code plus one, in clocks. With the default
+tREFI of 3,120 slots this is 1,560 clocks at 1x, 780 at 2x and 390 at 4x.
+
+- Ticks are counted from READY. Each interval starts at the previous tick, or at READY for the first one.
+- An interval ends with a tick in the first clock in which the clocks it has run, that clock included, reach
+  the interval at the rate of that clock. The next interval starts after the tick from zero.
+- A rate change applies to the interval under way. When the rate rises below the length that the interval has
+  already run, the interval ends with a single tick in the first clock at the new rate. Owed ticks are never
+  charged back, so a rate change never gives more than one tick, and two ticks are never closer together than
+  the 4x interval.
+- A tick in a clock from an SRE to its SRX, both included, adds nothing (see self-refresh).
+
+Requests
+~~~~~~~~
+
+The refresh unit of a PC asks the scheduler for one row command at a time. A bank is a candidate in these
+cases:
+
+- it owes refresh (debt 1 or more), is closed and may take a REFpb, which it then gets,
+- it is at the forced level (debt 6 or more) and open, and then gets a PRE,
+- it is idle (no column of its own pending in the queues), closed, may take a REFpb and has a debt of -6 or
+  more, and then gets a pulled-in REFpb that leaves it at -7 or above.
+
+The request goes to the candidate with the highest debt. Among candidates of equal debt the lowest bank index
+(SID * 16 + BG * 4 + BA) wins. A refresh command on the port in clock t was picked from the debts after the
+commands and ticks of clock t - 4 and the bank states of clock t - 3. The pick is made again every clock, so a
+request that the scheduler cannot take is replaced as soon as the state moves. No pull-in is requested while a REFab is due or a self-refresh entry runs.
+
+A request for a bank at the forced level is forced. The scheduler takes a forced request in the first clock in
+which it is legal, ahead of every queued row command, and keeps ACT and column commands away from the bank
+(a PRE goes first even over pending row hits). An unforced request takes the row slot only when no queued row
+command wants it.
+
+When more than half the banks are at the forced level and every bank is above -8, the unit holds every bank
+and issues a PREA (when a bank is open) and then a REFab, both forced.
+
+Debt bound
+~~~~~~~~~~
+
+A bank is forced at 6, so it must take a REFpb or a REFab within three ticks. Because ticks are at least one 4x
+interval apart (390 clocks), this leaves at least 780 clocks. In that time the unit can refresh every bank of
+the largest configuration (48 REFpbs at tRREFD, or one PREA and REFab), and a PHY update waits for the forced
+refresh before it is acknowledged. The bound therefore holds for every sensor step at 16, 32 and 48 banks.
+
+Self-refresh
+------------
+
+Each PC enters and leaves self-refresh on its own. The DRAM refreshes itself in self-refresh, so the controller
+counts no debt there.
+
+Entry triggers
+~~~~~~~~~~~~~~
+
+A PC starts an entry when it is idle and either CTRL.SR_REQ is set or its idle count has reached SR_IDLE.
+SR_REQ is one bit for both PCs. SR_IDLE of zero disables the idle trigger. No entry starts before READY, and
+an entry under way issues nothing while a PHY update holds the channel.
+
+A clock is idle for PC p when no AXI request is outstanding at the port (from the AR handshake to the last R
+beat, and from the AW handshake to the B handshake, whatever the address) and no column of PC p is pending in
+its queues. The whole port counts because the PC of a request is known only once its burst is split, and the
+split can wait behind the other PC's traffic. Each PC keeps its own idle count. It counts idle clocks and
+restarts at zero in every clock that is not idle, during an entry, in self-refresh and at the SRX. The count
+sees the port and the queues one clock late.
+
+Entry sequence
+~~~~~~~~~~~~~~
+
+1. The PC holds every bank, so no ACT goes out, and pays every positive debt. It uses a REFab (after a PREA when
+   a bank is open) while more than 40 banks owe refresh and every bank is above -8, because one REFab then
+   takes less time than a REFpb to each owed bank (tRFCab over tRREFD in the default set). Otherwise it issues
+   REFpb (after a PRE when the bank is open) in the order of the previous section. No pull-in runs.
+2. It closes every bank with a PREA when any bank is open.
+3. It issues SRE once every bank is closed and the timing set allows it.
+
+If a tick makes a bank owe again before the SRE, the entry goes back to paying. A tick in the last three
+clocks before the SRE can still leave a debt of 1, which the self-refresh covers. Every command of the entry
+is forced.
+
+Requests during entry
+~~~~~~~~~~~~~~~~~~~~~
+
+A request that arrives during an entry cancels it. The PC returns to normal operation, the refresh commands
+already issued stand, and the idle count starts again. A software request that is still set makes the PC start
+a new entry once it is idle again.
+
+The SRE is gated in the clock before it is issued, so no SRE follows a busy port. In port terms, with D = 2:
+
+- If SRE goes out on PC p in clock t, every AR and AW handshake in a clock at or before t - D, to any address,
+  has completed (last R beat or B handshake) in a clock at or before t - D.
+- A request handshaked in clock t - 1 or t may meet the SRE. It is accepted, and the PC then leaves
+  self-refresh as below before serving it.
+
+Because a chunk reaches a PC queue only after its AXI handshake, a request accepted into a PC queue before the
+SRE has gone out always cancels the entry.
+
+In self-refresh
+~~~~~~~~~~~~~~~
+
+Only SRX is issued. Requests keep being accepted into the queues up to their capacity, and the AXI ready
+signals do not depend on self-refresh. STATUS.PCn_IN_SR reads 1 from the SRE to the SRX, within a clock at
+either end.
+
+The PC starts SRX when a column is pending in its own queues, or when SR_REQ is clear and SR_IDLE is zero.
+Traffic of the other PC does not wake it. The SRX goes out at the earliest tCKESR after the SRE.
+
+Exit
+~~~~
+
+After the SRX no command goes out on the PC for tXS. Requests accepted meanwhile wait in the queue, and their
+wait excludes the self-refresh exit as the age cap section states. The SRX sets every bank's
+debt to zero, ticks count again from the SRX, and after tXS the PC resumes normal operation. The idle count
+starts at zero, so with SR_REQ still set the PC enters again once it is idle.
+
+Reset in self-refresh
+~~~~~~~~~~~~~~~~~~~~~
+
+A reset of the block leaves the DRAM in self-refresh, and the controller keeps no record of it. The PHY must
+reset the DRAM before it raises phy_init_complete again, and the memory image is lost. Initialization then
+runs as after power-up, and reads of addresses not written since the reset return undefined data.
 
 Reset
 -----
