@@ -449,9 +449,10 @@ Entry sequence
 2. It closes every bank with a PREA when any bank is open.
 3. It issues SRE once every bank is closed and the timing set allows it.
 
-If a tick makes a bank owe again before the SRE, the entry goes back to paying. A tick in the last three
+If a tick makes a bank owe again before the SRE, the entry goes back to paying. A tick in one of the two
 clocks before the SRE can still leave a debt of 1, which the self-refresh covers. Every command of the entry
-is forced.
+is forced. Clearing SR_REQ during an entry does not stop it, and the PC then leaves self-refresh at once as
+described below.
 
 Requests during entry
 ~~~~~~~~~~~~~~~~~~~~~

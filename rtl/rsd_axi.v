@@ -67,7 +67,8 @@ module rsd_axi #(
     axi_free_valid,
     axi_free_entry,
     axi_decerr,
-    axi_decerr_addr
+    axi_decerr_addr,
+    axi_outstanding
 );
 
   `include "rsd_defs.vh"
@@ -158,6 +159,9 @@ module rsd_axi #(
   output wire axi_decerr;  // one-clock pulse per decode error
   output wire [RSD_AXI_ADDR_W-1:0] axi_decerr_addr;
 
+  // SELF-REFRESH ENTRY
+  output wire axi_outstanding;  // a read or write is between its handshake and its response
+
   localparam integer CMD_W = AXI_ID_W + RSD_AXI_ADDR_W + RSD_AXI_LEN_W + RSD_AXI_SIZE_W
       + RSD_AXI_BURST_W;
   localparam integer RD_COUNT_W = $clog2(RSD_MAX_READS) + 1;
@@ -177,6 +181,7 @@ module rsd_axi #(
   reg [WR_COUNT_W-1:0] writes_q;  // AW handshake to B
   reg arready_q;
   reg awready_q;
+  reg outstanding_q;
 
   wire ar_accept;
   wire aw_accept;
@@ -198,17 +203,21 @@ module rsd_axi #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reads_q   <= {RD_COUNT_W{1'b0}};
-      writes_q  <= {WR_COUNT_W{1'b0}};
+      reads_q <= {RD_COUNT_W{1'b0}};
+      writes_q <= {WR_COUNT_W{1'b0}};
       arready_q <= 1'b0;
       awready_q <= 1'b0;
+      outstanding_q <= 1'b0;
     end else begin
-      reads_q   <= reads_next;
-      writes_q  <= writes_next;
+      reads_q <= reads_next;
+      writes_q <= writes_next;
       arready_q <= (reads_next < RSD_MAX_READS[RD_COUNT_W-1:0]);
       awready_q <= (writes_next < RSD_MAX_WRITES[WR_COUNT_W-1:0]);
+      outstanding_q <= reads_next != {RD_COUNT_W{1'b0}} || writes_next != {WR_COUNT_W{1'b0}};
     end
   end
+
+  assign axi_outstanding = outstanding_q;
 
   // REQUEST QUEUES
   wire ar_valid;

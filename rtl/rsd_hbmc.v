@@ -290,6 +290,7 @@ module rsd_hbmc #(
   wire [RSD_NUM_PC*ENTRY_W-1:0] axi_free_entry;
   wire axi_decerr;
   wire [RSD_AXI_ADDR_W-1:0] axi_decerr_addr;
+  wire axi_outstanding;
   wire [RSD_NUM_PC-1:0] pc_init_ack;
   wire [RSD_NUM_PC-1:0] pc_quiet;
   wire [RSD_NUM_PC-1:0] pc_age_err;
@@ -484,7 +485,8 @@ module rsd_hbmc #(
       .axi_free_valid (axi_free_valid),
       .axi_free_entry (axi_free_entry),
       .axi_decerr     (axi_decerr),
-      .axi_decerr_addr(axi_decerr_addr)
+      .axi_decerr_addr(axi_decerr_addr),
+      .axi_outstanding(axi_outstanding)
   );
 
   genvar pc;
@@ -552,6 +554,7 @@ module rsd_hbmc #(
           .cfg_temp_hyst(cfg_temp_hyst),
           .cfg_sr_idle(cfg_sr_idle),
           .cfg_sr_req(cfg_sr_req),
+          .axi_outstanding(axi_outstanding),
           .init_ref_enable(init_ref_enable),
           .init_stop(init_stop),
           .init_req_valid(init_req_valid),

@@ -61,6 +61,7 @@ module rsd_pc #(
     cfg_temp_hyst,
     cfg_sr_idle,
     cfg_sr_req,
+    axi_outstanding,
     init_ref_enable,
     init_stop,
     init_req_valid,
@@ -171,6 +172,7 @@ module rsd_pc #(
   input wire [3:0] cfg_temp_hyst;
   input wire [15:0] cfg_sr_idle;
   input wire cfg_sr_req;
+  input wire axi_outstanding;
 
   // INITIALIZATION AND CHANNEL STOP
   input wire init_ref_enable;
@@ -316,6 +318,7 @@ module rsd_pc #(
       .rq_rd_bank     (rq_rd_bank),
       .rq_wr_pend     (rq_wr_pend),
       .rq_wr_bank     (rq_wr_bank),
+      .axi_outstanding(axi_outstanding),
       .bk_open        (bk_open),
       .bk_refpb_ok    (bk_refpb_ok),
       .bk_in_sr       (bk_in_sr),

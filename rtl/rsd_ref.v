@@ -18,6 +18,7 @@ module rsd_ref #(
     rq_rd_bank,
     rq_wr_pend,
     rq_wr_bank,
+    axi_outstanding,
     bk_open,
     bk_refpb_ok,
     bk_in_sr,
@@ -37,6 +38,7 @@ module rsd_ref #(
 );
 
   `include "rsd_defs.vh"
+  `include "rsd_timing.vh"
 
   localparam integer BANK_IDX_W = $clog2(NUM_BANKS);
   localparam integer IDLE_W = 16;
@@ -45,11 +47,28 @@ module rsd_ref #(
 
   // Debt levels of the refresh policy
   localparam signed [RSD_DEBT_W-1:0] DEBT_FORCED = 5'sd6;
-  localparam signed [RSD_DEBT_W-1:0] DEBT_HIGH = 5'sd4;
   localparam signed [RSD_DEBT_W-1:0] DEBT_OWED = 5'sd1;
   localparam signed [RSD_DEBT_W-1:0] DEBT_PULL_MIN = -5'sd6;  // a pull-in leaves at least -7
   localparam signed [RSD_DEBT_W-1:0] DEBT_MIN = -5'sd8;
   localparam signed [RSD_DEBT_W-1:0] DEBT_MAX = 5'sd8;
+
+  // Debt as an unsigned level, -8 at 0 and +8 at 16
+  localparam integer LEVEL_W = 5;
+  localparam integer NUM_LEVELS = 17;
+  localparam integer LEVEL_SPACE = 32;
+  localparam [LEVEL_W-1:0] LEVEL_TOP = 5'd16;
+  localparam [LEVEL_W-1:0] LEVEL_ZERO = 5'd8;
+  localparam [LEVEL_W-1:0] LEVEL_FORCED = 5'd14;
+
+  // Pick tree over the banks, padded to a power of two
+  localparam integer TREE_LEAVES = 1 << BANK_IDX_W;
+
+  // An entry pays with REFab once it beats a REFpb per owed bank, which needs more banks than
+  // NUM_BANKS below 41, so the limit is clipped to fit the count.
+  localparam integer ENTRY_REFAB_RATIO = RSD_TRFCAB_SL / RSD_TRREFD_SL;
+  localparam integer ENTRY_REFAB_INT =
+      ENTRY_REFAB_RATIO < NUM_BANKS ? ENTRY_REFAB_RATIO : NUM_BANKS;
+  localparam [BANK_IDX_W:0] ENTRY_REFAB_BANKS = ENTRY_REFAB_INT[BANK_IDX_W:0];
 
   // Tick rates
   localparam [1:0] RATE_1X = 2'd0;
@@ -85,6 +104,7 @@ module rsd_ref #(
   input wire [QUEUE_DEPTH*RSD_BANK_W-1:0] rq_rd_bank;
   input wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rq_wr_pend;
   input wire [QUEUE_DEPTH*RSD_BANK_W-1:0] rq_wr_bank;
+  input wire axi_outstanding;  // an AXI request of either PC is not complete at the port
 
   // BANK STATE
   input wire [NUM_BANKS-1:0] bk_open;
@@ -110,6 +130,7 @@ module rsd_ref #(
 
   integer bank;
   integer entry;
+  integer level;
 
   // TEMPERATURE RATE
   reg [1:0] rate_q;
@@ -148,16 +169,15 @@ module rsd_ref #(
   end
 
   // TICK
-  // Intervals run from READY and count clocks since the last tick. A rate change applies the new
-  // length to the interval under way, and an interval that is already longer ticks once per clock
-  // until it has caught up, which is the schedule the DRAM's own refresh window follows.
+  // An interval restarts from zero at every tick. A rate that rises below the clocks already run
+  // ends the interval with one tick, and the ticks it would have owed are never charged back, so
+  // ticks stay at least one 4x interval apart and a rate step cannot push a debt past +8.
   reg started_q;
   reg [RSD_REFI_W-1:0] elapsed_q;
+  reg [SR_STATE_W-1:0] sr_state_q;
   wire [RSD_REFI_W-1:0] tick_period = cfg_t_refi >> (rate_q + 2'd1);
   wire [RSD_REFI_W-1:0] elapsed_next = elapsed_q + 1'b1;
   wire tick = started_q && (elapsed_next >= tick_period);
-  reg [SR_STATE_W-1:0] sr_state_q;
-  wire tick_counts = tick && (sr_state_q != SR_IN);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -165,8 +185,7 @@ module rsd_ref #(
       elapsed_q <= {RSD_REFI_W{1'b0}};
     end else begin
       if (init_ref_enable) started_q <= 1'b1;
-      if (!started_q) elapsed_q <= {RSD_REFI_W{1'b0}};
-      else if (tick) elapsed_q <= elapsed_next - tick_period;
+      if (!started_q || tick) elapsed_q <= {RSD_REFI_W{1'b0}};
       else elapsed_q <= elapsed_next;
     end
   end
@@ -199,12 +218,16 @@ module rsd_ref #(
     end
   end
 
+  wire any_busy = |busy_q;
+  wire pc_idle = !any_busy && !axi_outstanding;
+
   // DEBT
   reg signed [RSD_DEBT_W-1:0] debt_q[0:NUM_BANKS-1];
   wire ack_refpb = sc_ref_ack && sc_ref_cmd == RSD_CMD_REFPB;
   wire ack_refab = sc_ref_ack && sc_ref_cmd == RSD_CMD_REFAB;
   wire ack_sre = sc_ref_ack && sc_ref_cmd == RSD_CMD_SRE;
   wire ack_srx = sc_ref_ack && sc_ref_cmd == RSD_CMD_SRX;
+  wire tick_counts = tick && !ack_sre && sr_state_q != SR_IN && sr_state_q != SR_EXIT;
   reg debt_err_q;
   reg debt_err_next;
 
@@ -245,52 +268,160 @@ module rsd_ref #(
 
   // DEBT CLASSES
   reg [NUM_BANKS-1:0] forced_q;
-  reg [NUM_BANKS-1:0] high_q;
   reg [NUM_BANKS-1:0] owed_q;
-  reg [NUM_BANKS-1:0] pull_q;
   reg [NUM_BANKS-1:0] floor_q;  // at -8, so a REFab must wait
   reg more_than_half_q;
   reg [BANK_IDX_W:0] forced_count;
+  reg [BANK_IDX_W:0] owed_count;
 
   always @(*) begin
     forced_count = {(BANK_IDX_W + 1) {1'b0}};
+    owed_count   = {(BANK_IDX_W + 1) {1'b0}};
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
       forced_count = forced_count + {{BANK_IDX_W{1'b0}}, forced_q[bank]};
+      owed_count   = owed_count + {{BANK_IDX_W{1'b0}}, owed_q[bank]};
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       forced_q <= {NUM_BANKS{1'b0}};
-      high_q <= {NUM_BANKS{1'b0}};
       owed_q <= {NUM_BANKS{1'b0}};
-      pull_q <= {NUM_BANKS{1'b0}};
       floor_q <= {NUM_BANKS{1'b0}};
       more_than_half_q <= 1'b0;
     end else begin
       for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
         forced_q[bank] <= debt_q[bank] >= DEBT_FORCED;
-        high_q[bank]   <= debt_q[bank] >= DEBT_HIGH;
         owed_q[bank]   <= debt_q[bank] >= DEBT_OWED;
-        pull_q[bank]   <= debt_q[bank] >= DEBT_PULL_MIN && !busy_q[bank];
         floor_q[bank]  <= debt_q[bank] <= DEBT_MIN;
       end
       more_than_half_q <= forced_count > HALF_BANKS;
     end
   end
 
+  wire any_owed = |owed_q;
+  wire all_bank_mode = more_than_half_q && !(|floor_q);
+  wire all_bank_pay = owed_count > ENTRY_REFAB_BANKS && !(|floor_q);
+
+  // PICK STAGE 1
+  // Registers every bank's debt level and whether it is a candidate, with one bit per level that
+  // has a candidate, so the second stage only finds the top level and the lowest bank in it.
+  reg [LEVEL_W-1:0] level_now[0:NUM_BANKS-1];
+  reg [NUM_BANKS-1:0] cand_now;
+  reg [NUM_LEVELS-1:0] level_any_now;
+  reg [LEVEL_W-1:0] level_s1[0:NUM_BANKS-1];
+  reg [NUM_BANKS-1:0] cand_s1;
+  reg [NUM_BANKS-1:0] open_s1;
+  reg [NUM_LEVELS-1:0] level_any_s1;
+  wire pull_allowed = sr_state_q == SR_RUN && !all_bank_mode;
+
+  always @(*) begin
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      if (debt_q[bank] > DEBT_MAX) level_now[bank] = LEVEL_TOP;
+      else if (debt_q[bank] < DEBT_MIN) level_now[bank] = {LEVEL_W{1'b0}};
+      else level_now[bank] = debt_q[bank] - DEBT_MIN;
+
+      cand_now[bank] = 1'b0;
+      if (sr_state_q == SR_RUN) begin
+        cand_now[bank] = (debt_q[bank] >= DEBT_FORCED && bk_open[bank]) ||
+            (debt_q[bank] >= DEBT_OWED && !bk_open[bank] && bk_refpb_ok[bank]) ||
+            (pull_allowed && debt_q[bank] >= DEBT_PULL_MIN && !busy_q[bank] &&
+             !bk_open[bank] && bk_refpb_ok[bank]);
+      end else if (sr_state_q == SR_PAY) begin
+        cand_now[bank] = debt_q[bank] >= DEBT_OWED && (bk_open[bank] || bk_refpb_ok[bank]);
+      end
+    end
+    for (level = 0; level < NUM_LEVELS; level = level + 1) begin
+      level_any_now[level] = 1'b0;
+      for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+        if (cand_now[bank] && level_now[bank] == level[LEVEL_W-1:0]) level_any_now[level] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+        level_s1[bank] <= {LEVEL_W{1'b0}};
+      end
+      cand_s1 <= {NUM_BANKS{1'b0}};
+      open_s1 <= {NUM_BANKS{1'b0}};
+      level_any_s1 <= {NUM_LEVELS{1'b0}};
+    end else begin
+      for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+        level_s1[bank] <= level_now[bank];
+      end
+      cand_s1 <= cand_now;
+      open_s1 <= bk_open;
+      level_any_s1 <= level_any_now;
+    end
+  end
+
+  // PICK STAGE 2
+  // Highest level first, then the lowest bank index, each as a binary tree.
+  wire [LEVEL_SPACE-1:0] level_leaf = {{(LEVEL_SPACE - NUM_LEVELS) {1'b0}}, level_any_s1};
+  wire level_node_valid[1:2*LEVEL_SPACE-1];
+  wire [LEVEL_W-1:0] level_node_index[1:2*LEVEL_SPACE-1];
+  wire [TREE_LEAVES-1:0] match;
+  wire bank_node_valid[1:2*TREE_LEAVES-1];
+  wire [BANK_IDX_W-1:0] bank_node_index[1:2*TREE_LEAVES-1];
+  wire bank_node_open[1:2*TREE_LEAVES-1];
+  wire [LEVEL_W-1:0] top_level = level_node_index[1];
+  wire pick_found = bank_node_valid[1];
+  wire [RSD_BANK_W-1:0] pick_bank = {{(RSD_BANK_W - BANK_IDX_W) {1'b0}}, bank_node_index[1]};
+  wire pick_open = bank_node_open[1];
+
+  genvar node;
+  generate
+    for (node = LEVEL_SPACE; node < 2 * LEVEL_SPACE; node = node + 1) begin : g_level_leaf
+      localparam integer LEAF_LEVEL = node - LEVEL_SPACE;
+      assign level_node_valid[node] = level_leaf[LEAF_LEVEL];
+      assign level_node_index[node] = LEAF_LEVEL[LEVEL_W-1:0];
+    end
+    for (node = 1; node < LEVEL_SPACE; node = node + 1) begin : g_level_node
+      assign level_node_valid[node] = level_node_valid[2*node] || level_node_valid[2*node+1];
+      assign level_node_index[node] =
+          level_node_valid[2*node+1] ? level_node_index[2*node+1] : level_node_index[2*node];
+    end
+
+    for (node = 0; node < TREE_LEAVES; node = node + 1) begin : g_match
+      if (node < NUM_BANKS) begin : g_bank
+        assign match[node] = cand_s1[node] && level_s1[node] == top_level;
+      end else begin : g_pad
+        assign match[node] = 1'b0;
+      end
+    end
+
+    for (node = TREE_LEAVES; node < 2 * TREE_LEAVES; node = node + 1) begin : g_bank_leaf
+      localparam integer LEAF_BANK = node - TREE_LEAVES;
+      assign bank_node_valid[node] = match[LEAF_BANK];
+      assign bank_node_index[node] = LEAF_BANK[BANK_IDX_W-1:0];
+      if (LEAF_BANK < NUM_BANKS) begin : g_open
+        assign bank_node_open[node] = open_s1[LEAF_BANK];
+      end else begin : g_closed
+        assign bank_node_open[node] = 1'b0;
+      end
+    end
+    for (node = 1; node < TREE_LEAVES; node = node + 1) begin : g_bank_node
+      assign bank_node_valid[node] = bank_node_valid[2*node] || bank_node_valid[2*node+1];
+      assign bank_node_index[node] =
+          bank_node_valid[2*node] ? bank_node_index[2*node] : bank_node_index[2*node+1];
+      assign bank_node_open[node] =
+          bank_node_valid[2*node] ? bank_node_open[2*node] : bank_node_open[2*node+1];
+    end
+  endgenerate
+
   // SELF-REFRESH ENTRY AND EXIT
   reg [IDLE_W-1:0] idle_count_q;
-  wire any_busy = |busy_q;
   wire idle_expired = cfg_sr_idle != {IDLE_W{1'b0}} && idle_count_q >= cfg_sr_idle;
-  wire sr_wanted = init_ref_enable && (cfg_sr_req || idle_expired) && !any_busy;
-  wire sr_leave = any_busy || !(cfg_sr_req || cfg_sr_idle != {IDLE_W{1'b0}});
+  wire sr_wanted = init_ref_enable && (cfg_sr_req || idle_expired) && pc_idle;
+  wire sr_leave = any_busy || (!cfg_sr_req && cfg_sr_idle == {IDLE_W{1'b0}});
   reg [SR_STATE_W-1:0] sr_state_next;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       idle_count_q <= {IDLE_W{1'b0}};
-    end else if (any_busy || sr_state_q != SR_RUN) begin
+    end else if (!pc_idle || sr_state_q != SR_RUN) begin
       idle_count_q <= {IDLE_W{1'b0}};
     end else if (idle_count_q != {IDLE_W{1'b1}}) begin
       idle_count_q <= idle_count_q + 1'b1;
@@ -300,17 +431,22 @@ module rsd_ref #(
   always @(*) begin
     sr_state_next = sr_state_q;
     case (sr_state_q)
-      SR_RUN: if (sr_wanted) sr_state_next = SR_PAY;
+      SR_RUN:  if (sr_wanted) sr_state_next = SR_PAY;
       SR_PAY: begin
-        if (any_busy) sr_state_next = SR_RUN;
-        else if (owed_q == {NUM_BANKS{1'b0}}) sr_state_next = SR_CLOSE;
+        if (!pc_idle) sr_state_next = SR_RUN;
+        else if (!any_owed) sr_state_next = SR_CLOSE;
       end
       SR_CLOSE: begin
-        if (any_busy) sr_state_next = SR_RUN;
+        if (!pc_idle) sr_state_next = SR_RUN;
+        else if (any_owed) sr_state_next = SR_PAY;
         else if (bk_open == {NUM_BANKS{1'b0}}) sr_state_next = SR_ENTER;
       end
-      SR_ENTER: if (ack_sre) sr_state_next = SR_IN;
-      SR_IN: if (sr_leave) sr_state_next = SR_EXIT;
+      SR_ENTER: begin
+        if (ack_sre) sr_state_next = SR_IN;
+        else if (!pc_idle) sr_state_next = SR_RUN;
+        else if (any_owed) sr_state_next = SR_PAY;
+      end
+      SR_IN:   if (sr_leave) sr_state_next = SR_EXIT;
       SR_EXIT: if (ack_srx) sr_state_next = SR_RUN;
       default: sr_state_next = SR_RUN;
     endcase
@@ -341,68 +477,36 @@ module rsd_ref #(
     end
   end
 
-  // REQUEST SELECTION
-  // Banks are picked by class, forced first, and by index inside a class.
-  reg [BANK_IDX_W:0] owed_count;
-  wire all_bank_pay = owed_count > HALF_BANKS && !(|floor_q);
-  wire all_bank_mode = more_than_half_q && !(|floor_q);
-  wire refab_pending = all_bank_mode || (sr_state_q == SR_PAY && all_bank_pay);
-  wire [NUM_BANKS-1:0] closed = ~bk_open;
-  wire [NUM_BANKS-1:0] forced_open = forced_q & bk_open;
-  wire [NUM_BANKS-1:0] forced_ready = forced_q & closed & bk_refpb_ok;
-  wire [NUM_BANKS-1:0] high_ready = high_q & closed & bk_refpb_ok;
-  wire [NUM_BANKS-1:0] owed_ready = owed_q & closed & bk_refpb_ok;
-  wire [NUM_BANKS-1:0] pull_ready = pull_q & closed & bk_refpb_ok;
-
-  always @(*) begin
-    owed_count = {(BANK_IDX_W + 1) {1'b0}};
-    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
-      owed_count = owed_count + {{BANK_IDX_W{1'b0}}, owed_q[bank]};
-    end
-  end
-
+  // REQUEST
   reg req_valid_next;
   reg [RSD_ROW_CMD_W-1:0] req_cmd_next;
   reg [RSD_BANK_W-1:0] req_bank_next;
   reg req_forced_next;
-  reg [NUM_BANKS-1:0] pick_mask;
-  reg [RSD_BANK_W-1:0] pick_bank;
-  reg pick_found;
-
-  always @(*) begin
-    pick_mask = pull_ready;
-    if (|forced_open) pick_mask = forced_open;
-    else if (|forced_ready) pick_mask = forced_ready;
-    else if (|high_ready) pick_mask = high_ready;
-    else if (|owed_ready) pick_mask = owed_ready;
-    else if (refab_pending || sr_state_q != SR_RUN) pick_mask = {NUM_BANKS{1'b0}};
-  end
-
-  always @(*) begin
-    pick_found = 1'b0;
-    pick_bank  = {RSD_BANK_W{1'b0}};
-    for (bank = NUM_BANKS - 1; bank >= 0; bank = bank - 1) begin
-      if (pick_mask[bank]) begin
-        pick_found = 1'b1;
-        pick_bank  = bank[RSD_BANK_W-1:0];
-      end
-    end
-  end
 
   always @(*) begin
     req_valid_next  = 1'b0;
-    req_cmd_next    = RSD_CMD_REFPB;
+    req_cmd_next    = pick_open ? RSD_CMD_PRE : RSD_CMD_REFPB;
     req_bank_next   = pick_bank;
     req_forced_next = 1'b0;
     case (sr_state_q)
+      SR_RUN: begin
+        if (all_bank_mode) begin
+          req_valid_next  = 1'b1;
+          req_cmd_next    = (|bk_open) ? RSD_CMD_PREA : RSD_CMD_REFAB;
+          req_forced_next = 1'b1;
+        end else begin
+          // a pull-in picked before the state moved is dropped
+          req_valid_next  = pick_found && (top_level > LEVEL_ZERO || pull_allowed);
+          req_forced_next = top_level >= LEVEL_FORCED;
+        end
+      end
       SR_PAY: begin
-        req_valid_next  = |owed_q;
         req_forced_next = 1'b1;
         if (all_bank_pay) begin
-          req_cmd_next = (|bk_open) ? RSD_CMD_PREA : RSD_CMD_REFAB;
+          req_valid_next = 1'b1;
+          req_cmd_next   = (|bk_open) ? RSD_CMD_PREA : RSD_CMD_REFAB;
         end else begin
-          req_valid_next = pick_found;
-          req_cmd_next   = (|forced_open) ? RSD_CMD_PRE : RSD_CMD_REFPB;
+          req_valid_next = pick_found && top_level > LEVEL_ZERO;
         end
       end
       SR_CLOSE: begin
@@ -420,18 +524,7 @@ module rsd_ref #(
         req_cmd_next    = RSD_CMD_SRX;
         req_forced_next = 1'b1;
       end
-      SR_IN: req_valid_next = 1'b0;
-      default: begin
-        if (all_bank_mode) begin
-          req_valid_next  = 1'b1;
-          req_cmd_next    = (|bk_open) ? RSD_CMD_PREA : RSD_CMD_REFAB;
-          req_forced_next = 1'b1;
-        end else if (pick_found) begin
-          req_valid_next  = 1'b1;
-          req_cmd_next    = (|forced_open) ? RSD_CMD_PRE : RSD_CMD_REFPB;
-          req_forced_next = |(forced_q & pick_mask);
-        end
-      end
+      default: req_valid_next = 1'b0;
     endcase
   end
 
@@ -459,8 +552,13 @@ module rsd_ref #(
     end
   end
 
+  // SRE GATE
+  // The SRE is withheld in any clock that sees a busy port, queue or owed bank, so no request
+  // handshaked two clocks before an SRE is still outstanding at it.
+  wire sre_blocked = req_cmd_q == RSD_CMD_SRE && (!pc_idle || any_owed);
+
   // OUTPUTS
-  assign ref_req_valid = req_valid_q && !sc_ref_ack && init_ref_enable;
+  assign ref_req_valid = req_valid_q && !sc_ref_ack && init_ref_enable && !sre_blocked;
   assign ref_req_cmd = req_cmd_q;
   assign ref_req_bank = req_bank_q;
   assign ref_req_forced = req_forced_q;

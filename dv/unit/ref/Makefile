@@ -4,13 +4,8 @@ ROOT := $(abspath ../../..)
 BUILD := $(ROOT)/build/unit_ref
 RTL := $(ROOT)/rtl/rsd_ref.v
 BENCH := tb_ref.sv
-TESTS := ticks pull_in forced_hit fallback self_refresh debt_limit random priority
+TESTS := ticks pull_in forced_hit fallback self_refresh debt_limit random priority rate_step sr_race
 SEEDS := 1 2
-
-# The RTL picks a REFpb bank by debt class (forced, 4 and 5, 1 to 3, pull-in) and by index inside
-# a class, which departs from the highest-debt rule. The priority test checks the rule, and the
-# other tests count the departures instead of failing on them until the two agree.
-WAIVE := +waive=priority
 
 # The smallest and the largest bank count, each with its own queue depth.
 CONFIGS := b16 b48
@@ -30,7 +25,7 @@ VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 
 build: $(foreach config,$(CONFIGS),$(BUILD)/$(config)/Vtb_ref)
 
-$(BUILD)/%/Vtb_ref: $(RTL) $(BENCH) $(ROOT)/rtl/include/rsd_defs.vh
+$(BUILD)/%/Vtb_ref: $(RTL) $(BENCH) $(ROOT)/rtl/include/rsd_defs.vh $(ROOT)/rtl/include/rsd_timing.vh
 	@mkdir -p $(@D)
 	verilator $(VFLAGS) $($*_PARAMS) --Mdir $(BUILD)/$* -o Vtb_ref $(RTL) $(BENCH)
 
@@ -40,8 +35,7 @@ run: build
 	  for test in $(TESTS); do \
 	    for seed in $(SEEDS); do \
 	      log=$(BUILD)/$$config/$$test.$$seed.log; \
-	      waive="$(WAIVE)"; [ $$test != priority ] || waive=; \
-	      $(BUILD)/$$config/Vtb_ref +test=$$test +seed=$$seed $$waive +verilator+rand+reset+2 \
+	      $(BUILD)/$$config/Vtb_ref +test=$$test +seed=$$seed +verilator+rand+reset+2 \
 	        +verilator+seed+$$seed > $$log 2>&1; rc=$$?; \
 	      grep -E "^(PASS|FAIL) " $$log | sed "s/$$/ ($$config, seed $$seed)/"; \
 	      if [ $$rc -ne 0 ] || ! grep -q "^PASS $$test" $$log; then \

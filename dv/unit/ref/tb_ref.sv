@@ -28,6 +28,9 @@ module tb_ref;
   localparam int DEBT_MIN = -8;
   localparam int DEBT_MAX = 8;
 
+  // tRFCab over tRREFD in slots of the default set, 280 / 7
+  localparam int ENTRY_REFAB_BANKS = 40;
+
   // Check windows in clocks
   localparam int W_REQ = 4;  // a request may reflect state this old
   localparam int W_OUT = 3;  // status outputs follow within this time
@@ -55,6 +58,7 @@ module tb_ref;
   logic [QD*RSD_BANK_W-1:0] rq_rd_bank;
   logic [QD*COLS-1:0] rq_wr_pend;
   logic [QD*RSD_BANK_W-1:0] rq_wr_bank;
+  logic axi_outstanding;
   logic [NB-1:0] bk_open;
   logic [NB-1:0] bk_refpb_ok;
   logic bk_in_sr;
@@ -91,6 +95,7 @@ module tb_ref;
       .rq_rd_bank     (rq_rd_bank),
       .rq_wr_pend     (rq_wr_pend),
       .rq_wr_bank     (rq_wr_bank),
+      .axi_outstanding(axi_outstanding),
       .bk_open        (bk_open),
       .bk_refpb_ok    (bk_refpb_ok),
       .bk_in_sr       (bk_in_sr),
@@ -172,6 +177,10 @@ module tb_ref;
   int refi_set;
   bit sr_req_set;
   int sr_idle_set;
+  int port_delay_min;  // clocks from the AXI handshake to the queue
+  int port_delay_max;
+  int port_tail_max;  // clocks from the last column to the response at the port
+  int other_pct;  // chance per clock that the other PC's traffic starts, in tenths of a percent
 
   // SPECIFICATION MODEL
   int debt[NB];
@@ -208,6 +217,27 @@ module tb_ref;
   int max_debt_seen;
   longint debt_err_rise;
   longint model_err_time;
+  longint last_tick_time;
+  longint sre_log[$];
+
+  // AXI PORT OF BOTH PCS
+  // A request is handshaked at the port, reaches this PC's queue some clocks later and is
+  // answered some clocks after its last column. Traffic of the other PC only keeps the port busy.
+  typedef struct {
+    longint due;
+    int entry;
+    int bank;
+    bit [COLS-1:0] pend;
+  } arrival_t;
+  bit e_reserved[2*QD];
+  arrival_t in_flight[$];
+  bit snipe_armed;  // inject a request when the next SRE is requested
+  int snipe_hold;  // and hold that SRE back for this many clocks
+  int sre_hold_left;
+  longint snipe_time;
+  longint port_done_until;
+  int other_left;
+  bit port_busy;
 
   // HISTORY OF THE MODEL, ONE SLOT PER CLOCK
   int h_debt[HIST][NB];
@@ -224,6 +254,8 @@ module tb_ref;
   bit h_recent[HIST];
   bit h_exit[HIST];
   bit h_range[HIST];
+  bit h_port[HIST];
+  int h_owed[HIST];
   int h_rate[HIST];
   longint hist_start;
 
@@ -318,9 +350,17 @@ module tb_ref;
     b_sre = -1000;
     b_srx = -1000;
     for (int e = 0; e < 2 * QD; e++) begin
-      e_valid[e]  = 0;
+      e_valid[e] = 0;
       e_sticky[e] = 0;
+      e_reserved[e] = 0;
     end
+    in_flight.delete();
+    snipe_armed = 0;
+    sre_hold_left = 0;
+    port_done_until = -1;
+    other_left = 0;
+    port_busy = 0;
+    last_tick_time = -1000;
     init_state = INIT_TABLE;
     init_left = pick(20, 300);
     stop_traffic = 1;
@@ -334,6 +374,9 @@ module tb_ref;
     bit any_busy = 0;
     bit due = 0;
     bit range_ok = 1;
+    h_owed[s] = 0;
+    for (int b = 0; b < NB; b++) h_owed[s] += debt[b] >= 1;
+    h_port[s] = axi_outstanding;
     for (int b = 0; b < NB; b++) begin
       h_debt[s][b] = debt[b];
       h_busy[s][b] = bank_busy(b);
@@ -351,9 +394,12 @@ module tb_ref;
         (sc_ref_ack && sc_ref_cmd == RSD_CMD_SRE);
     h_rate[s] = mrate;
     h_range[s] = range_ok;
+    // only a request in this PC's own queue wakes it
     h_exit[s] = in_sr && (any_busy || (!cfg_sr_req && cfg_sr_idle == 0));
 
-    // self-refresh wish, a software request or the idle timeout with nothing queued
+    // self-refresh wish, a software request or the idle timeout with nothing queued and nothing
+    // outstanding at the port
+    any_busy = any_busy || axi_outstanding;
     if (any_busy) last_busy = now;
     if (!in_sr && init_ref_enable && !any_busy &&
         (cfg_sr_req || (cfg_sr_idle != 0 && now - last_busy >= longint'(cfg_sr_idle)))) begin
@@ -424,6 +470,12 @@ module tb_ref;
     return 0;
   endfunction
 
+  function automatic int max_owed(int span);
+    int m = 0;
+    for (int k = 0; k <= span; k++) if (h_owed[slot(now-k)] > m) m = h_owed[slot(now-k)];
+    return m;
+  endfunction
+
   function automatic bit ever_fb(int span);
     for (int k = 0; k <= span; k++) if (h_fb[slot(now-k)]) return 1;
     return 0;
@@ -481,17 +533,22 @@ module tb_ref;
           fail($sformatf("REFpb of bank %0d marked forced below the forced level", b));
         if (!ref_req_forced && !ever_debt_below(b, DEBT_FORCED, W_REQ))
           fail($sformatf("REFpb of forced bank %0d not marked forced", b));
-        check_priority(b);
+        check_priority(b, cmd);
       end
       RSD_CMD_PRE: begin
+        if (b < NB) check_priority(b, cmd);
         if (b >= NB) fail($sformatf("PRE to bank %0d, beyond NUM_BANKS", b));
-        else if (!ever_debt_at_least(b, DEBT_FORCED, W_REQ))
+        else if (!ever_debt_at_least(b, DEBT_FORCED, W_REQ) &&
+                 !(ever_sr_activity(W_REQ) && ever_debt_at_least(b, 1, W_REQ)))
           fail($sformatf("refresh PRE of bank %0d below the forced level", b));
         if (!ref_req_forced) fail("refresh PRE not marked forced");
       end
       RSD_CMD_PREA, RSD_CMD_REFAB: begin
         if (!ever_fb(W_REQ) && !ever_sr_activity(W_REQ))
           fail($sformatf("%s without more than half the banks forced", cmd_name(cmd)));
+        // an entry pays with REFab only while more than tRFCab over tRREFD banks owe
+        if (cmd == RSD_CMD_REFAB && !ever_fb(W_REQ) && max_owed(W_REQ) <= ENTRY_REFAB_BANKS)
+          fail($sformatf("REFab of an entry with at most %0d banks owed", max_owed(W_REQ)));
         if (steady_fb(W_REQ) && !ref_req_forced)
           fail($sformatf("all-bank fallback %s not marked forced", cmd_name(cmd)));
       end
@@ -506,24 +563,32 @@ module tb_ref;
     endcase
   endfunction
 
-  // A REFpb goes to the bank with the highest debt among the banks that can take one. A run with
-  // +waive=priority counts departures from this rule instead of failing on them.
-  bit waive_priority;
-  int priority_departures;
+  // REFpb ORDER
+  // A request of this clock was picked from the debts of two clocks ago, which already hold the
+  // commands and ticks of three clocks ago, and from the bank states of two clocks ago. It goes
+  // to the candidate with the highest debt, ties to the lowest index. Banks that are candidates
+  // both in normal operation and while an entry pays are compared, and pull-ins only against a
+  // pulled-in pick.
+  int priority_checks;
 
-  // The request of a clock reflects the banks that could take a REFpb a clock earlier.
-  function automatic void check_priority(int b);
-    int top = max_debt(b, W_REQ);
-    int s = slot(now - 1);
+  function automatic void check_priority(int b, int cmd);
+    int s = slot(now - 2);
+    int sb = slot(now - 3);
+    int db = h_debt[s][b];
+    bit pull_pick = db <= 0;
+    if (!window_ok(4)) return;
+    if (cmd == RSD_CMD_PRE && !h_open[s][b]) fail($sformatf("PRE of bank %0d, closed when picked", b));
+    if (cmd == RSD_CMD_REFPB && (h_open[s][b] || !h_rok[s][b]))
+      fail($sformatf("REFpb of bank %0d, not ready when picked", b));
+    priority_checks++;
     for (int c = 0; c < NB; c++) begin
-      if (c == b || h_open[s][c] || !h_rok[s][c]) continue;
-      if (min_debt(c, W_REQ) <= 0 && h_busy[s][c]) continue;
-      if (min_debt(c, W_REQ) <= DEBT_PULL_FLOOR) continue;
-      if (min_debt(c, W_REQ) > top) begin
-        priority_departures++;
-        if (!waive_priority)
-          fail($sformatf("REFpb to bank %0d at debt %0d while bank %0d at debt %0d was ready",
-                         b, h_debt[slot(now)][b], c, h_debt[slot(now)][c]));
+      int dc = h_debt[s][c];
+      bit owed_cand = (dc >= DEBT_FORCED && h_open[s][c]) || (dc >= 1 && !h_open[s][c] && h_rok[s][c]);
+      bit pull_cand = dc >= DEBT_PULL_FLOOR + 1 && !h_busy[sb][c] && !h_open[s][c] && h_rok[s][c];
+      if (c == b || !(owed_cand || (pull_pick && pull_cand))) continue;
+      if (dc > db || (dc == db && c < b)) begin
+        fail($sformatf("%s to bank %0d at debt %0d while bank %0d at debt %0d was a candidate",
+                       cmd_name(cmd), b, db, c, dc));
         return;
       end
     end
@@ -618,8 +683,9 @@ module tb_ref;
     bit was_in_sr = in_sr;
     int next_rate;
 
-    // Intervals run from the first enable. A rate change gives the interval under way its new
-    // length, and owed ticks follow one per clock.
+    // Intervals run from the first enable and restart from zero at each tick. A rate change
+    // gives the interval under way its new length, so an interval that has already run longer
+    // ends with a single tick.
     if (!started) begin
       if (init_ref_enable) begin
         started = 1;
@@ -629,7 +695,7 @@ module tb_ref;
       elapsed++;
       if (elapsed >= interval()) begin
         tick = 1;
-        elapsed -= interval();
+        elapsed = 0;
       end
     end
 
@@ -652,15 +718,25 @@ module tb_ref;
         RSD_CMD_PRE: n_forced_pre++;
         RSD_CMD_PREA: n_prea++;
         RSD_CMD_SRE: begin
+          // Only a tick in the two clocks before the SRE may still be owed.
+          int allowed = (now - last_tick_time <= 2) ? 1 : 0;
           n_sre++;
-          // A tick may land after the last payment, and the SRE can then wait for tRFCab or a
-          // PHY update, so debt of the ticks since every bank was last paid is allowed.
           for (int c = 0; c < NB; c++) begin
-            if (debt[c] > ticks_since_paid || ticks_since_paid > 2)
-              fail($sformatf("SRE with bank %0d still owed %0d", c, debt[c]));
+            if (debt[c] > allowed) fail($sformatf("SRE with bank %0d still owed %0d", c, debt[c]));
+          end
+          // No request handshaked two clocks before the SRE is still outstanding, and none is
+          // in the queue.
+          if (h_port[slot(now-1)])
+            fail("SRE after a clock with a request outstanding at the AXI port");
+          for (int c = 0; c < NB; c++) begin
+            if (h_busy[slot(now-2)][c]) begin
+              fail($sformatf("SRE with a request of bank %0d in the queue", c));
+              break;
+            end
           end
           in_sr = 1;
           sre_time = now;
+          sre_log.push_back(now);
         end
         RSD_CMD_SRX: begin
           n_srx++;
@@ -674,12 +750,14 @@ module tb_ref;
       endcase
     end
 
+    // A tick from the SRE to the SRX, both included, adds nothing.
     if (tick) begin
       ticks++;
       ticks_at[mrate]++;
       ticks_since_paid++;
-      if (!was_in_sr && !(sc_ref_ack && cmd == RSD_CMD_SRX)) begin
+      if (!was_in_sr && !(sc_ref_ack && (cmd == RSD_CMD_SRE || cmd == RSD_CMD_SRX))) begin
         for (int c = 0; c < NB; c++) debt[c]++;
+        last_tick_time = now;
       end
     end
 
@@ -840,7 +918,11 @@ module tb_ref;
         end
       end
       served++;
-      if (e_pend[e] == 0) e_valid[e] = 0;
+      if (e_pend[e] == 0) begin
+        longint done = now + 1 + pick(0, port_tail_max);
+        e_valid[e] = 0;
+        if (done > port_done_until) port_done_until = done;
+      end
     end
   endfunction
 
@@ -852,17 +934,41 @@ module tb_ref;
     for (int b = 0; b < NB; b++) total += bank_weight[b];
     if (total == 0) return;
     e = int'(rnd() % (2 * QD));
-    if (e_valid[e]) return;
+    if (e_valid[e] || e_reserved[e]) return;
     draw = int'(rnd() % total);
     for (int b = 0; b < NB; b++) begin
       if (draw < bank_weight[b]) begin
-        e_valid[e] = 1;
-        e_bank[e] = b;
-        e_pend[e] = COLS'(pick(1, (1 << COLS) - 1));
+        arrival_t a;
+        a.due = now + 1 + pick(port_delay_min, port_delay_max);
+        a.entry = e;
+        a.bank = b;
+        a.pend = COLS'(pick(1, (1 << COLS) - 1));
+        e_reserved[e] = 1;
+        in_flight.push_back(a);
         return;
       end
       draw -= bank_weight[b];
     end
+  endfunction
+
+  // Requests reach the queue at their due clock, and the port stays busy from the handshake to
+  // the response.
+  function automatic void port_step();
+    bit any_valid = 0;
+    for (int i = in_flight.size() - 1; i >= 0; i--) begin
+      if (in_flight[i].due <= now + 1) begin
+        int e = in_flight[i].entry;
+        e_valid[e] = 1;
+        e_bank[e] = in_flight[i].bank;
+        e_pend[e] = in_flight[i].pend;
+        e_reserved[e] = 0;
+        in_flight.delete(i);
+      end
+    end
+    if (other_left > 0) other_left--;
+    if (other_pct > 0 && int'(rnd() % 1000) < other_pct) other_left = pick(5, 300);
+    for (int e = 0; e < 2 * QD; e++) any_valid |= e_valid[e];
+    port_busy = in_flight.size() > 0 || any_valid || now + 1 <= port_done_until || other_left > 0;
   endfunction
 
   function automatic void init_step();
@@ -912,6 +1018,14 @@ module tb_ref;
     init_step();
     bank_flags(now + 1);
     req_legal = ref_req_valid && !sc_ref_ack && legal(int'(ref_req_cmd), int'(ref_req_bank));
+    if (sre_hold_left > 0) sre_hold_left--;
+    if (snipe_armed && req_legal && ref_req_cmd == RSD_CMD_SRE) begin
+      snipe_armed = 0;
+      snipe_time = now;
+      sre_hold_left = snipe_hold;
+      inject(pick(0, NB - 1), pick(0, 30));
+    end
+    if (ref_req_cmd == RSD_CMD_SRE && sre_hold_left > 0) req_legal = 0;
     traffic_cmd = traffic_row(traffic_bank);
     if (req_legal && ref_req_forced) begin
       next_ack = 1;
@@ -929,6 +1043,7 @@ module tb_ref;
     end
     serve_columns();
     arrive();
+    port_step();
     bank_flags(now + 2);
   endfunction
 
@@ -944,6 +1059,7 @@ module tb_ref;
       bk_refpb_ok[b] <= f_rok[b];
     end
     bk_in_sr <= b_in_sr;
+    axi_outstanding <= port_busy;
     sc_ref_ack <= next_ack;
     sc_ref_cmd <= next_cmd;
     sc_ref_bank <= next_bank;
@@ -1007,6 +1123,10 @@ module tb_ref;
     refi_set = REFI_SLOTS;
     sr_req_set = 0;
     sr_idle_set = 0;
+    port_delay_min = 0;
+    port_delay_max = 6;
+    port_tail_max = 8;
+    other_pct = 0;
   endtask
 
   task automatic clocks(int n);
@@ -1140,6 +1260,7 @@ module tb_ref;
 
   // SELF-REFRESH ENTRY AND EXIT
   task automatic test_self_refresh();
+    int refab_before;
     arrive_pct = 10;
     wait_ready();
     clocks(3000);
@@ -1186,24 +1307,151 @@ module tb_ref;
     arrive_pct = 20;
     clocks(3000);
 
-    // More than half the banks owe refresh and the rest are pulled in to -7, so the entry pays
-    // with a REFab that takes the idle banks to -8 and then pays the rest bank by bank.
+    // Many banks owe refresh and the rest are pulled in to -7. With more than 40 owed the entry
+    // pays with a REFab that takes the idle banks to -8 and then pays the rest bank by bank, and
+    // with fewer it pays bank by bank only.
     temp_set = 40;
     arrive_pct = 0;
     clocks(3000);
-    hog_banks(NB / 2 + 1);
+    hog_banks(NB > ENTRY_REFAB_BANKS ? ENTRY_REFAB_BANKS + 1 : NB / 2 + 1);
     act_pct = 100;
     row_pct = 100;
     grant_pct = 5;
     wait_debt(0, 3, 30000);
     wait_mid_interval();
     release_banks();
+    refab_before = n_refab;
     sr_req_set = 1;
     clocks(2000);
-    if (min_debt_seen > DEBT_MIN) fail("self-refresh entry paid no REFab that took idle banks to -8");
-    if (!in_sr) fail("no self-refresh entry with more than half the banks owed");
+    if (NB > ENTRY_REFAB_BANKS && min_debt_seen > DEBT_MIN)
+      fail("self-refresh entry paid no REFab that took idle banks to -8");
+    if (NB <= ENTRY_REFAB_BANKS && n_refab != refab_before)
+      fail($sformatf("self-refresh entry paid with REFab at %0d banks", NB));
+    if (!in_sr) fail("no self-refresh entry with many banks owed");
     sr_req_set = 0;
     clocks(1000);
+  endtask
+
+  // RATE STEPS
+  // Half the banks are kept open by row-hit streams, so each of them owes 5 just before a tick,
+  // is forced by it and is paid by PRE and REFpb, not by the fallback. The other half is idle. A step up late in an interval must give one tick,
+  // never the ticks the longer interval would owe at the new rate.
+  task automatic test_rate_step();
+    int from_temp[6] = '{40, 40, 90, 40, 88, 40};
+    int to_temp[6] = '{99, 90, 99, 99, 96, 99};
+    int late[6] = '{1, 2, 3, 5, 40, 200};
+    hog_banks(NB / 2);
+    act_pct = 100;
+    row_pct = 100;
+    grant_pct = 100;
+    conflict_pct = 0;
+    wait_ready();
+    foreach (from_temp[i]) begin
+      int ticks_before;
+      temp_set = from_temp[i];
+      clocks(4000);
+      for (int n = 0; n < 20000 && debt[0] != 5; n++) @(negedge clk);
+      for (int n = 0; n < 20000 && elapsed != interval() - late[i]; n++) @(negedge clk);
+      if (debt[0] != 5) fail($sformatf("step %0d: bank 0 at debt %0d before the step, expected 5", i, debt[0]));
+      ticks_before = ticks;
+      temp_set = to_temp[i];
+      clocks(late[i] + 4);
+      if (ticks - ticks_before != 1)
+        fail($sformatf("step %0d: %0d ticks in the %0d clocks after the step", i, ticks - ticks_before,
+                       late[i] + 4));
+      clocks(3000);
+    end
+    if (max_debt_seen > DEBT_MAX) fail($sformatf("debt reached %0d", max_debt_seen));
+    if (n_rate_changes < 6) fail($sformatf("only %0d rate changes", n_rate_changes));
+  endtask
+
+  // SELF-REFRESH RACES
+  // One request is handshaked at the port at offsets of 0 to 252 clocks after an entry is wanted
+  // and reaches the queue up to 30 clocks later, or the other PC's traffic keeps the port busy instead. Every SRE is
+  // checked against the port and the queue of the clocks before it.
+  function automatic void inject(int b, int delay);
+    for (int e = 0; e < 2 * QD; e++) begin
+      if (!e_valid[e] && !e_reserved[e]) begin
+        arrival_t a;
+        a.due = now + 1 + delay;
+        a.entry = e;
+        a.bank = b;
+        a.pend = 4'b0001;
+        e_reserved[e] = 1;
+        in_flight.push_back(a);
+        return;
+      end
+    end
+    fail("no free entry for a request");
+  endfunction
+
+  task automatic test_sr_race();
+    int met = 0;
+    int before_sre = 0;
+    int cancelled = 0;
+    int other = 0;
+    arrive_pct = 0;
+    port_tail_max = 20;
+    wait_ready();
+    clocks(3000);
+    for (int round = 0; round < 64; round++) begin
+      longint handshake;
+      longint wish;
+      longint first_sre;
+      if (round % 2 == 0) begin
+        sr_req_set = 1;
+        sr_idle_set = 0;
+      end else begin
+        sr_req_set = 0;
+        sr_idle_set = 100;
+      end
+      for (int n = 0; n < 20000 && !latch; n++) @(negedge clk);
+      if (!latch) fail($sformatf("round %0d: self-refresh never wanted", round));
+      wish = now;
+      if (round % 4 < 2) begin
+        // the request is handshaked in the clock the SRE is requested, which the SRE may still
+        // pass when it goes out in the next clock and must not when it is held one clock more
+        snipe_hold = round % 4;
+        snipe_armed = 1;
+        for (int n = 0; n < 2000 && snipe_armed; n++) @(negedge clk);
+        if (snipe_armed) fail($sformatf("round %0d: no SRE requested", round));
+        snipe_armed = 0;
+        handshake = snipe_time;
+      end else begin
+        clocks(round * 4);
+        handshake = now + 1;
+        if (round % 8 == 7) begin
+          other_left = pick(5, 60);
+          other++;
+        end else begin
+          inject(pick(0, NB - 1), pick(0, 30));
+        end
+      end
+      clocks(600);
+      first_sre = -1;
+      foreach (sre_log[i]) begin
+        if (sre_log[i] >= wish) begin
+          first_sre = sre_log[i];
+          break;
+        end
+      end
+      if (first_sre >= 0 && first_sre < handshake) before_sre++;
+      else if (first_sre >= 0 && first_sre <= handshake + 1) met++;
+      else cancelled++;
+      if (round % 4 == 0 && first_sre != handshake + 1)
+        fail($sformatf("round %0d: the SRE did not go out in the clock after the handshake", round));
+      if (round % 4 == 1 && first_sre >= 0 && first_sre <= handshake + 2)
+        fail($sformatf("round %0d: the SRE went out two clocks after a handshake", round));
+      sre_log.delete();
+      sr_req_set = 0;
+      sr_idle_set = 0;
+      for (int n = 0; n < 2000 && (in_sr || port_busy); n++) @(negedge clk);
+      clocks(pick(0, 50));
+    end
+    $display("INFO sr_race: %0d requests met an SRE, %0d cancelled an entry, %0d arrived in self-refresh, %0d rounds of other traffic",
+             met, cancelled, before_sre, other);
+    if (met == 0) fail("no request was handshaked in the clocks an SRE may still pass");
+    if (cancelled == 0) fail("no request cancelled an entry");
   endtask
 
   // REFPB PRIORITY
@@ -1214,7 +1462,6 @@ module tb_ref;
   task automatic test_priority();
     int last = NB - 1;
     int rounds = 0;
-    waive_priority = 0;
     hog_banks(NB);
     for (int b = 0; b < NB; b++) act_allowed[b] = 0;
     act_pct = 100;
@@ -1264,6 +1511,7 @@ module tb_ref;
   // RANDOM
   task automatic test_random(int length);
     bit hot_phase = 0;
+    other_pct = 2;
     temp_set = 70;
     update_pct = 2;
     refi_set = pick(2000 + 8 * NB, REFI_SLOTS + 200);
@@ -1285,6 +1533,9 @@ module tb_ref;
         grant_pct = pick(5, 100);
         row_pct = pick(0, 100);
         conflict_pct = pick(0, 10);
+        port_delay_max = pick(0, 30);
+        port_tail_max = pick(0, 40);
+        other_pct = chance(50) ? 0 : pick(1, 10);
       end
       if (chance(8)) sr_req_set = !sr_req_set;
       if (chance(8)) sr_idle_set = chance(50) ? 0 : pick(50, 2000);
@@ -1299,10 +1550,6 @@ module tb_ref;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    begin
-      string waive;
-      waive_priority = $value$plusargs("waive=%s", waive) && waive == "priority";
-    end
     rng_state = 32'h9e37_79b9 ^ (seed * 32'h0101_0101);
     defaults();
     cfg_temp_2x = 8'd85;
@@ -1322,12 +1569,13 @@ module tb_ref;
       "self_refresh": test_self_refresh();
       "debt_limit": test_debt_limit();
       "priority": test_priority();
+      "rate_step": test_rate_step();
+      "sr_race": test_sr_race();
       "random": test_random(120000);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (n_refpb == 0 && test_name != "debt_limit") fail("no REFpb went out");
-    if (waive_priority) $display("INFO %s: %0d REFpb departures from the highest-debt rule, waived",
-                                 test_name, priority_departures);
+    if (priority_checks == 0 && test_name != "debt_limit") fail("no request had its order checked");
     $display("INFO %s: %0d ticks (%0d 1x, %0d 2x, %0d 4x), %0d rate changes, %0d REFpb (%0d pulled in, %0d forced), %0d forced PRE, %0d PREA, %0d REFab, %0d SRE, %0d SRX, %0d updates, debt %0d..%0d",
              test_name, ticks, ticks_at[0], ticks_at[1], ticks_at[2], n_rate_changes, n_refpb,
              n_pull, n_forced_refpb, n_forced_pre, n_prea, n_refab, n_sre, n_srx, n_updates,
