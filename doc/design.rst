@@ -70,6 +70,15 @@ in the clock the command is on the port. A bank at the forced debt level is held
 queue entries from the scheduler, so no row opens for them until the refresh has gone out. In the all-bank
 fallback and during self-refresh entry every bank is held.
 
+The REFpb pick takes two stages, because a 48-way maximum of 5-bit debts does not fit in one 2.5 ns clock.
+The first stage registers each bank's debt as a level from 0 to 16, whether the bank is a candidate, and one
+bit per level that holds a candidate. The second finds the highest such level and the lowest candidate bank at
+it, each with a binary tree, and registers the request.
+
+rsd_axi flags any read or write that is between its handshake and its response. The SRE request is masked in
+every clock that sees that flag, a pending column of the PC or an owed bank, so no request handshaked two
+clocks before an SRE is still open at it.
+
 Initialization and updates
 --------------------------
 

@@ -400,7 +400,7 @@ cases:
 
 The request goes to the candidate with the highest debt. Among candidates of equal debt the lowest bank index
 (SID * 16 + BG * 4 + BA) wins. A refresh command on the port in clock t was picked from the debts after the
-commands and ticks of clock t - 4 and the bank states of clock t - 3. The pick is made again every clock, so a
+commands and ticks of clock t - 5 and the bank states of clock t - 4. The pick is made again every clock, so a
 request that the scheduler cannot take is replaced as soon as the state moves. No pull-in is requested while a REFab is due or a self-refresh entry runs.
 
 A request for a bank at the forced level is forced. The scheduler takes a forced request in the first clock in

@@ -172,21 +172,40 @@ module rsd_ref #(
   // An interval restarts from zero at every tick. A rate that rises below the clocks already run
   // ends the interval with one tick, and the ticks it would have owed are never charged back, so
   // ticks stay at least one 4x interval apart and a rate step cannot push a debt past +8.
+  // The last clock count of an interval is kept for each rate, and the one of rate_q is
+  // registered with it, which keeps the shift and the subtract off the sensor and debt paths.
   reg started_q;
   reg [RSD_REFI_W-1:0] elapsed_q;
+  reg [RSD_REFI_W-1:0] last_1x_q;
+  reg [RSD_REFI_W-1:0] last_2x_q;
+  reg [RSD_REFI_W-1:0] last_4x_q;
+  reg [RSD_REFI_W-1:0] period_last_q;  // last clock count of the interval at rate_q
   reg [SR_STATE_W-1:0] sr_state_q;
-  wire [RSD_REFI_W-1:0] tick_period = cfg_t_refi >> (rate_q + 2'd1);
-  wire [RSD_REFI_W-1:0] elapsed_next = elapsed_q + 1'b1;
-  wire tick = started_q && (elapsed_next >= tick_period);
+  wire [RSD_REFI_W-1:0] period_1x = cfg_t_refi >> 1;
+  wire [RSD_REFI_W-1:0] period_2x = cfg_t_refi >> 2;
+  wire [RSD_REFI_W-1:0] period_4x = cfg_t_refi >> 3;
+  wire tick = started_q && elapsed_q >= period_last_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_q <= 1'b0;
       elapsed_q <= {RSD_REFI_W{1'b0}};
+      period_last_q <= {RSD_REFI_W{1'b0}};
+      last_1x_q <= {RSD_REFI_W{1'b0}};
+      last_2x_q <= {RSD_REFI_W{1'b0}};
+      last_4x_q <= {RSD_REFI_W{1'b0}};
     end else begin
       if (init_ref_enable) started_q <= 1'b1;
       if (!started_q || tick) elapsed_q <= {RSD_REFI_W{1'b0}};
-      else elapsed_q <= elapsed_next;
+      else elapsed_q <= elapsed_q + 1'b1;
+      last_1x_q <= (period_1x == {RSD_REFI_W{1'b0}}) ? period_1x : period_1x - 1'b1;
+      last_2x_q <= (period_2x == {RSD_REFI_W{1'b0}}) ? period_2x : period_2x - 1'b1;
+      last_4x_q <= (period_4x == {RSD_REFI_W{1'b0}}) ? period_4x : period_4x - 1'b1;
+      case (rate_next)
+        RATE_1X: period_last_q <= last_1x_q;
+        RATE_2X: period_last_q <= last_2x_q;
+        default: period_last_q <= last_4x_q;
+      endcase
     end
   end
 
@@ -271,6 +290,7 @@ module rsd_ref #(
   reg [NUM_BANKS-1:0] owed_q;
   reg [NUM_BANKS-1:0] floor_q;  // at -8, so a REFab must wait
   reg more_than_half_q;
+  reg entry_refab_q;  // enough banks owe for an entry to pay with REFab
   reg [BANK_IDX_W:0] forced_count;
   reg [BANK_IDX_W:0] owed_count;
 
@@ -289,6 +309,7 @@ module rsd_ref #(
       owed_q <= {NUM_BANKS{1'b0}};
       floor_q <= {NUM_BANKS{1'b0}};
       more_than_half_q <= 1'b0;
+      entry_refab_q <= 1'b0;
     end else begin
       for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
         forced_q[bank] <= debt_q[bank] >= DEBT_FORCED;
@@ -296,16 +317,18 @@ module rsd_ref #(
         floor_q[bank]  <= debt_q[bank] <= DEBT_MIN;
       end
       more_than_half_q <= forced_count > HALF_BANKS;
+      entry_refab_q <= owed_count > ENTRY_REFAB_BANKS;
     end
   end
 
   wire any_owed = |owed_q;
   wire all_bank_mode = more_than_half_q && !(|floor_q);
-  wire all_bank_pay = owed_count > ENTRY_REFAB_BANKS && !(|floor_q);
+  wire all_bank_pay = entry_refab_q && !(|floor_q);
 
   // PICK STAGE 1
   // Registers every bank's debt level and whether it is a candidate, with one bit per level that
-  // has a candidate, so the second stage only finds the top level and the lowest bank in it.
+  // has a candidate. A 48-way maximum of debts does not fit one clock, so the top level and the
+  // lowest bank at it are found in two more stages.
   reg [LEVEL_W-1:0] level_now[0:NUM_BANKS-1];
   reg [NUM_BANKS-1:0] cand_now;
   reg [NUM_LEVELS-1:0] level_any_now;
@@ -358,18 +381,15 @@ module rsd_ref #(
   end
 
   // PICK STAGE 2
-  // Highest level first, then the lowest bank index, each as a binary tree.
+  // Finds the highest level with a candidate and registers the candidates at that level.
   wire [LEVEL_SPACE-1:0] level_leaf = {{(LEVEL_SPACE - NUM_LEVELS) {1'b0}}, level_any_s1};
   wire level_node_valid[1:2*LEVEL_SPACE-1];
   wire [LEVEL_W-1:0] level_node_index[1:2*LEVEL_SPACE-1];
-  wire [TREE_LEAVES-1:0] match;
-  wire bank_node_valid[1:2*TREE_LEAVES-1];
-  wire [BANK_IDX_W-1:0] bank_node_index[1:2*TREE_LEAVES-1];
-  wire bank_node_open[1:2*TREE_LEAVES-1];
   wire [LEVEL_W-1:0] top_level = level_node_index[1];
-  wire pick_found = bank_node_valid[1];
-  wire [RSD_BANK_W-1:0] pick_bank = {{(RSD_BANK_W - BANK_IDX_W) {1'b0}}, bank_node_index[1]};
-  wire pick_open = bank_node_open[1];
+  wire [NUM_BANKS-1:0] match;
+  reg [NUM_BANKS-1:0] match_s2;
+  reg [NUM_BANKS-1:0] open_s2;
+  reg [LEVEL_W-1:0] top_level_s2;
 
   genvar node;
   generate
@@ -384,23 +404,40 @@ module rsd_ref #(
           level_node_valid[2*node+1] ? level_node_index[2*node+1] : level_node_index[2*node];
     end
 
-    for (node = 0; node < TREE_LEAVES; node = node + 1) begin : g_match
-      if (node < NUM_BANKS) begin : g_bank
-        assign match[node] = cand_s1[node] && level_s1[node] == top_level;
-      end else begin : g_pad
-        assign match[node] = 1'b0;
-      end
+    for (node = 0; node < NUM_BANKS; node = node + 1) begin : g_match
+      assign match[node] = cand_s1[node] && level_s1[node] == top_level;
     end
+  endgenerate
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      match_s2 <= {NUM_BANKS{1'b0}};
+      open_s2 <= {NUM_BANKS{1'b0}};
+      top_level_s2 <= {LEVEL_W{1'b0}};
+    end else begin
+      match_s2 <= match;
+      open_s2 <= open_s1;
+      top_level_s2 <= top_level;
+    end
+  end
+
+  // PICK STAGE 3
+  // The lowest bank index among the registered candidates, as a binary tree.
+  wire [TREE_LEAVES-1:0] bank_leaf = {{(TREE_LEAVES - NUM_BANKS) {1'b0}}, match_s2};
+  wire [TREE_LEAVES-1:0] open_leaf = {{(TREE_LEAVES - NUM_BANKS) {1'b0}}, open_s2};
+  wire bank_node_valid[1:2*TREE_LEAVES-1];
+  wire [BANK_IDX_W-1:0] bank_node_index[1:2*TREE_LEAVES-1];
+  wire bank_node_open[1:2*TREE_LEAVES-1];
+  wire pick_found = bank_node_valid[1];
+  wire [RSD_BANK_W-1:0] pick_bank = {{(RSD_BANK_W - BANK_IDX_W) {1'b0}}, bank_node_index[1]};
+  wire pick_open = bank_node_open[1];
+
+  generate
     for (node = TREE_LEAVES; node < 2 * TREE_LEAVES; node = node + 1) begin : g_bank_leaf
       localparam integer LEAF_BANK = node - TREE_LEAVES;
-      assign bank_node_valid[node] = match[LEAF_BANK];
+      assign bank_node_valid[node] = bank_leaf[LEAF_BANK];
       assign bank_node_index[node] = LEAF_BANK[BANK_IDX_W-1:0];
-      if (LEAF_BANK < NUM_BANKS) begin : g_open
-        assign bank_node_open[node] = open_s1[LEAF_BANK];
-      end else begin : g_closed
-        assign bank_node_open[node] = 1'b0;
-      end
+      assign bank_node_open[node]  = open_leaf[LEAF_BANK];
     end
     for (node = 1; node < TREE_LEAVES; node = node + 1) begin : g_bank_node
       assign bank_node_valid[node] = bank_node_valid[2*node] || bank_node_valid[2*node+1];
@@ -496,8 +533,8 @@ module rsd_ref #(
           req_forced_next = 1'b1;
         end else begin
           // a pull-in picked before the state moved is dropped
-          req_valid_next  = pick_found && (top_level > LEVEL_ZERO || pull_allowed);
-          req_forced_next = top_level >= LEVEL_FORCED;
+          req_valid_next  = pick_found && (top_level_s2 > LEVEL_ZERO || pull_allowed);
+          req_forced_next = top_level_s2 >= LEVEL_FORCED;
         end
       end
       SR_PAY: begin
@@ -506,7 +543,7 @@ module rsd_ref #(
           req_valid_next = 1'b1;
           req_cmd_next   = (|bk_open) ? RSD_CMD_PREA : RSD_CMD_REFAB;
         end else begin
-          req_valid_next = pick_found && top_level > LEVEL_ZERO;
+          req_valid_next = pick_found && top_level_s2 > LEVEL_ZERO;
         end
       end
       SR_CLOSE: begin
@@ -529,12 +566,13 @@ module rsd_ref #(
   end
 
   // The acked request is still in the register for one clock, so it is masked with the ack, and
-  // the next request is formed only after the debt has moved.
+  // the next request waits until the moved debt has passed the three pick stages.
   reg req_valid_q;
   reg [RSD_ROW_CMD_W-1:0] req_cmd_q;
   reg [RSD_BANK_W-1:0] req_bank_q;
   reg req_forced_q;
   reg ack_q;
+  reg ack_late_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -543,12 +581,14 @@ module rsd_ref #(
       req_bank_q <= {RSD_BANK_W{1'b0}};
       req_forced_q <= 1'b0;
       ack_q <= 1'b0;
+      ack_late_q <= 1'b0;
     end else begin
-      req_valid_q <= req_valid_next && !sc_ref_ack && !ack_q;
+      req_valid_q <= req_valid_next && !sc_ref_ack && !ack_q && !ack_late_q;
       req_cmd_q <= req_cmd_next;
       req_bank_q <= req_bank_next;
       req_forced_q <= req_forced_next;
       ack_q <= sc_ref_ack;
+      ack_late_q <= ack_q;
     end
   end
 

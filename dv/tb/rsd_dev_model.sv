@@ -54,6 +54,8 @@ package rsd_dev_pkg;
 
     // REFRESH TICK
     longint next_tick;
+    longint last_advance;
+    bit restart_pending;  // the interval under way already ran past a new, shorter length
     bit refresh_running;  // the controller counts ticks from READY on
     int refresh_rate;
     int start_rate;  // rate at power-up, from +REFRESH_RATE
@@ -168,6 +170,8 @@ package rsd_dev_pkg;
       foreach (mode_reg[i]) mode_reg[i] = '0;
       refresh_rate = start_rate;
       next_tick = RSD_TREFI_PS / refresh_rate;
+      last_advance = 0;
+      restart_pending = 0;
       refresh_running = 1;
       memory.delete();
       violations.delete();
@@ -185,6 +189,7 @@ package rsd_dev_pkg;
     function automatic void start_refresh(longint now);
       for (int b = 0; b < BANK_SLOTS; b++) if (debt[b] < DEBT_RESET) debt[b] = DEBT_RESET;
       next_tick = now + RSD_TREFI_PS / refresh_rate;
+      restart_pending = 0;
       refresh_running = 1;
     endfunction
 
@@ -194,8 +199,11 @@ package rsd_dev_pkg;
         rsd_tb_pkg::fail(who(), $sformatf("refresh rate %0d is not 1, 2 or 4", rate));
         return;
       end
+      // A rate change gives the interval under way its new length. An interval that has already
+      // run longer ends with a single tick, and the next one starts from that tick.
       next_tick = next_tick - RSD_TREFI_PS / refresh_rate + RSD_TREFI_PS / rate;
       refresh_rate = rate;
+      if (next_tick <= last_advance) restart_pending = 1;
     endfunction
 
     function automatic void set_refresh_check(bit enable);
@@ -210,6 +218,7 @@ package rsd_dev_pkg;
 
     function automatic void advance(longint now);
       if (!refresh_running) return;
+      last_advance = now;
       while (next_tick <= now) begin
         if (!in_self_refresh) begin
           for (int b = 0; b < num_banks; b++) begin
@@ -217,7 +226,9 @@ package rsd_dev_pkg;
             check_debt(b);
           end
         end
-        next_tick += RSD_TREFI_PS / refresh_rate;
+        if (restart_pending) next_tick = now + RSD_TREFI_PS / refresh_rate;
+        else next_tick += RSD_TREFI_PS / refresh_rate;
+        restart_pending = 0;
       end
     endfunction
 

@@ -32,9 +32,9 @@ module tb_ref;
   localparam int ENTRY_REFAB_BANKS = 40;
 
   // Check windows in clocks
-  localparam int W_REQ = 4;  // a request may reflect state this old
+  localparam int W_REQ = 5;  // a request may reflect state this old
   localparam int W_OUT = 3;  // status outputs follow within this time
-  localparam int W_LIVE = 8;  // a due request must show within this time
+  localparam int W_LIVE = 12;  // a due request must show within this time, a cancelled entry included
   localparam int SR_GRACE = 400;  // an entry under way may finish this long after the wish ends
 
   // CLOCK AND RESET
@@ -564,19 +564,19 @@ module tb_ref;
   endfunction
 
   // REFpb ORDER
-  // A request of this clock was picked from the debts of two clocks ago, which already hold the
-  // commands and ticks of three clocks ago, and from the bank states of two clocks ago. It goes
+  // A request of this clock was picked from the debts of three clocks ago, which already hold the
+  // commands and ticks of four clocks ago, and from the bank states of three clocks ago. It goes
   // to the candidate with the highest debt, ties to the lowest index. Banks that are candidates
   // both in normal operation and while an entry pays are compared, and pull-ins only against a
   // pulled-in pick.
   int priority_checks;
 
   function automatic void check_priority(int b, int cmd);
-    int s = slot(now - 2);
-    int sb = slot(now - 3);
+    int s = slot(now - 3);
+    int sb = slot(now - 4);
     int db = h_debt[s][b];
     bit pull_pick = db <= 0;
-    if (!window_ok(4)) return;
+    if (!window_ok(5)) return;
     if (cmd == RSD_CMD_PRE && !h_open[s][b]) fail($sformatf("PRE of bank %0d, closed when picked", b));
     if (cmd == RSD_CMD_REFPB && (h_open[s][b] || !h_rok[s][b]))
       fail($sformatf("REFpb of bank %0d, not ready when picked", b));
@@ -1070,9 +1070,14 @@ module tb_ref;
     cfg_sr_idle <= 16'(sr_idle_set);
   endfunction
 
+  longint trace_from = -1;
+  longint trace_to = -1;
+
   always @(posedge clk) begin
     if (rst_n) begin
       now++;
+      if (now >= trace_from && now <= trace_to)
+        $display("TRACE %0d req %0d %s bank %0d forced %0d ack %0d %s port %0d latch %0d in_sr %0d state %0d found %0d top %0d", now, ref_req_valid, cmd_name(int'(ref_req_cmd)), ref_req_bank, ref_req_forced, sc_ref_ack, cmd_name(int'(sc_ref_cmd)), axi_outstanding, latch, in_sr, dut.sr_state_q, dut.pick_found, dut.top_level_s2);
       record();
       check_request();
       check_status();
@@ -1550,6 +1555,8 @@ module tb_ref;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("trace_from=%d", trace_from));
+    void'($value$plusargs("trace_to=%d", trace_to));
     rng_state = 32'h9e37_79b9 ^ (seed * 32'h0101_0101);
     defaults();
     cfg_temp_2x = 8'd85;
