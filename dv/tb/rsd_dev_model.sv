@@ -12,6 +12,53 @@ package rsd_dev_pkg;
   localparam integer DEBT_RESET = 6;  // forced level, where the controller starts after reset
   localparam integer NO_KEY = -1;
 
+  // TIMING REGISTERS
+  // Indices follow the register order, so a test can hand over what it wrote.
+  localparam integer T_RCD = 0;
+  localparam integer T_RP = 1;
+  localparam integer T_RAS = 2;
+  localparam integer T_RC = 3;
+  localparam integer T_RRDS = 4;
+  localparam integer T_RRDL = 5;
+  localparam integer T_FAW = 6;
+  localparam integer T_CCDL = 7;
+  localparam integer T_RTP = 8;
+  localparam integer T_RD2WR = 9;
+  localparam integer T_WR2RDS = 10;
+  localparam integer T_WR2RDL = 11;
+  localparam integer T_WR2PRE = 12;
+  localparam integer T_RFCPB = 13;
+  localparam integer T_RFCAB = 14;
+  localparam integer T_RREFD = 15;
+  localparam integer T_XS = 16;
+  localparam integer T_CKESR = 17;
+  localparam integer T_MRD = 18;
+  localparam integer T_REFI = 19;
+  localparam integer NUM_TIMINGS = 20;
+
+  localparam longint DEFAULT_PS[NUM_TIMINGS] = '{
+      RSD_TRCD_PS,
+      RSD_TRP_PS,
+      RSD_TRAS_PS,
+      RSD_TRC_PS,
+      RSD_TRRDS_PS,
+      RSD_TRRDL_PS,
+      RSD_TFAW_PS,
+      RSD_TCCDL_PS,
+      RSD_TRTP_PS,
+      RSD_TRD2WR_PS,
+      RSD_TWR2RDS_PS,
+      RSD_TWR2RDL_PS,
+      RSD_TWR2PRE_PS,
+      RSD_TRFCPB_PS,
+      RSD_TRFCAB_PS,
+      RSD_TRREFD_PS,
+      RSD_TXS_PS,
+      RSD_TCKESR_PS,
+      RSD_TMRD_PS,
+      RSD_TREFI_PS
+  };
+
   typedef logic [RSD_COL_DATA_W-1:0] column_t;
 
   // The device is a class so that its checks compile once, because Verilator inlines module
@@ -52,12 +99,32 @@ package rsd_dev_pkg;
     bit in_self_refresh;
     logic [RSD_MR_VALUE_W-1:0] mode_reg[1 << RSD_MR_NUM_W];
 
+    // Limits in ps, the include's values until a test hands over a programmed slot count
+    longint limit_ps[NUM_TIMINGS];
+    bit programmed[NUM_TIMINGS];
+
     // REFRESH TICK
+    // Ticks fall in clocks. An interval ends with a tick in its last clock, and the next one starts in the
+    // clock after it.
+    longint interval_start;  // first clock of the interval under way
     longint next_tick;
+    longint last_tick;
     bit refresh_running;  // the controller counts ticks from READY on
     int refresh_rate;
     int start_rate;  // rate at power-up, from +REFRESH_RATE
     bit refresh_check;
+
+    // REFRESH ORDER AND SELF-REFRESH ENTRY
+    // Each clock leaves its debts and bank states here, so that a REFpb can be compared with the state its
+    // pick was made from. Both checks are switched on by the tests that rely on them.
+    localparam integer HISTORY = 8;
+    bit order_check;
+    bit entry_check;
+    longint history_clock;
+    int debt_history[HISTORY][BANK_SLOTS];
+    bit ready_history[HISTORY][BANK_SLOTS];  // closed and free to take a REFpb
+    bit open_history[HISTORY][BANK_SLOTS];
+    longint unsigned order_checked;
 
     // DATA
     column_t memory[int unsigned];
@@ -84,6 +151,8 @@ package rsd_dev_pkg;
       num_sids = banks / 16;
       pc = pc_index;
       refresh_check = !$test$plusargs("NO_REFRESH_CHECK");
+      order_check = 0;
+      entry_check = 0;
       if (!refresh_check) rsd_tb_pkg::note(who(), "refresh check disabled");
       start_rate = 1;
       if ($value$plusargs("REFRESH_RATE=%d", start_rate)) begin
@@ -166,12 +235,52 @@ package rsd_dev_pkg;
       srx_time = NEVER;
       in_self_refresh = 0;
       foreach (mode_reg[i]) mode_reg[i] = '0;
+      default_timings();
       refresh_rate = start_rate;
-      next_tick = RSD_TREFI_PS / refresh_rate;
+      interval_start = 0;
+      last_tick = NEVER;
+      next_tick = tick_time(refresh_rate);
       refresh_running = 1;
       memory.delete();
       violations.delete();
       clear_counters();
+      history_clock = -1;
+      order_checked = 0;
+    endfunction
+
+    // PROGRAMMED TIMINGS
+    function automatic void default_timings();
+      for (int n = 0; n < NUM_TIMINGS; n++) begin
+        limit_ps[n] = DEFAULT_PS[n];
+        programmed[n] = 0;
+      end
+      next_tick = tick_time(refresh_rate);
+    endfunction
+
+    // A programmed register is checked at its slot count, whatever the other registers hold.
+    function automatic void set_timing(int index, int slots);
+      limit_ps[index] = longint'(slots) * RSD_SLOT_PS;
+      programmed[index] = 1;
+      if (index == T_REFI) next_tick = tick_time(refresh_rate);
+    endfunction
+
+    // The interval is tREFI in slots shifted right by the rate code plus one, in clocks.
+    function automatic longint interval_clocks(int rate);
+      int code = (rate == 4) ? 2 : (rate == 2) ? 1 : 0;
+      return (limit_ps[T_REFI] / RSD_SLOT_PS) >> (code + 1);
+    endfunction
+
+    // An interval of zero ticks every clock.
+    function automatic longint tick_time(int rate);
+      longint clocks = interval_clocks(rate);
+      if (clocks < 1) clocks = 1;
+      return interval_start + (clocks - 1) * RSD_CLOCK_PS;
+    endfunction
+
+    // Start of the clock after the one that holds now. Clocks start at the rising edges, half a clock
+    // after time zero.
+    function automatic longint next_clock(longint now);
+      return now - ((now - RSD_CLOCK_PS / 2) % RSD_CLOCK_PS) + RSD_CLOCK_PS;
     endfunction
 
     // REFRESH START AND STOP
@@ -184,18 +293,38 @@ package rsd_dev_pkg;
 
     function automatic void start_refresh(longint now);
       for (int b = 0; b < BANK_SLOTS; b++) if (debt[b] < DEBT_RESET) debt[b] = DEBT_RESET;
-      next_tick = now + RSD_TREFI_PS / refresh_rate;
+      interval_start = now;
+      next_tick = tick_time(refresh_rate);
       refresh_running = 1;
     endfunction
 
     // REFRESH DEBT
-    function automatic void set_refresh_rate(int rate);
+    // A rate change applies to the interval under way. The controller takes the temperature of the previous
+    // clock, so a change made at now first counts in the next clock. An interval that has already run past
+    // the new length ends with one tick in that clock. A change without a time applies at once.
+    function automatic void set_refresh_rate(int rate, longint now = -1);
+      longint first_clock;
       if (rate != 1 && rate != 2 && rate != 4) begin
         rsd_tb_pkg::fail(who(), $sformatf("refresh rate %0d is not 1, 2 or 4", rate));
         return;
       end
-      next_tick = next_tick - RSD_TREFI_PS / refresh_rate + RSD_TREFI_PS / rate;
+      if (now < 0) begin
+        refresh_rate = rate;
+        next_tick = tick_time(rate);
+        return;
+      end
+      first_clock = next_clock(now);
+      advance(first_clock - 1);
       refresh_rate = rate;
+      next_tick = later(tick_time(rate), first_clock);
+    endfunction
+
+    function automatic longint clocks_to_tick(longint now);
+      return (next_tick - now) / RSD_CLOCK_PS;
+    endfunction
+
+    function automatic longint interval_run(longint now);
+      return (now - interval_start) / RSD_CLOCK_PS;
     endfunction
 
     function automatic void set_refresh_check(bit enable);
@@ -217,7 +346,9 @@ package rsd_dev_pkg;
             check_debt(b);
           end
         end
-        next_tick += RSD_TREFI_PS / refresh_rate;
+        last_tick = next_tick;
+        interval_start = next_tick + RSD_CLOCK_PS;
+        next_tick = tick_time(refresh_rate);
       end
     endfunction
 
@@ -225,18 +356,65 @@ package rsd_dev_pkg;
       return debt[bank];
     endfunction
 
+    function automatic bit refresh_ready(longint now, int bank);
+      if (bank_open[bank] || now < refresh_end[bank]) return 0;
+      if (pre_time[bank] != NEVER && now - pre_time[bank] < limit_ps[T_RP]) return 0;
+      if (act_time[bank] != NEVER && now - act_time[bank] < limit_ps[T_RC]) return 0;
+      return 1;
+    endfunction
+
+    // Called once a clock, after the clock's commands.
+    function automatic void end_clock(longint now);
+      int slot;
+      history_clock++;
+      slot = int'(history_clock % HISTORY);
+      for (int b = 0; b < num_banks; b++) begin
+        debt_history[slot][b] = debt[b];
+        ready_history[slot][b] = refresh_ready(now, b);
+        open_history[slot][b] = bank_open[b];
+      end
+    endfunction
+
+    // A REFpb in clock t was picked from the debts after clock t - 4 and the bank states of clock t - 3. A
+    // bank that was ahead of it in that pick and stayed a candidate throughout must have been chosen first:
+    // a closed bank that owes refresh, or an open bank at the forced level. Idle banks below debt 1 are left
+    // out, because whether a bank is idle cannot be seen at the port.
+    function automatic void check_refresh_order(int bank);
+      int t4, t1, mine;
+      if (!order_check || history_clock < 4) return;
+      t4 = int'((history_clock - 3) % HISTORY);
+      t1 = int'(history_clock % HISTORY);
+      mine = debt_history[t4][bank];
+      order_checked++;
+      for (int b = 0; b < num_banks; b++) begin
+        int other = debt_history[t4][b];
+        bit ahead = (other > mine) || (other == mine && b < bank);
+        bit candidate = (other >= 1 && ready_history[t4][b] && ready_history[t1][b]) ||
+            (other >= DEBT_RESET && open_history[t4][b] && open_history[t1][b]);
+        if (b != bank && ahead && candidate)
+          flag("refresh order", $sformatf(
+               "REFpb %s at debt %0d while %s at debt %0d was %s",
+               bank_name(bank),
+               mine,
+               bank_name(b),
+               other,
+               open_history[t4][b] ? "open and forced" : "closed and free"
+               ));
+      end
+    endfunction
+
     // SHARED CHECKS
     function automatic void channel_checks(longint now, string what);
       if (in_self_refresh) flag("self-refresh", $sformatf("%s while in self-refresh", what));
-      need(now, refab_time, RSD_TRFCAB_PS, "tRFCab", what);
-      need(now, mrs_time, RSD_TMRD_PS, "tMRD", what);
-      need(now, srx_time, RSD_TXS_PS, "tXS", what);
+      need(now, refab_time, limit_ps[T_RFCAB], "tRFCab", what);
+      need(now, mrs_time, limit_ps[T_MRD], "tMRD", what);
+      need(now, srx_time, limit_ps[T_XS], "tXS", what);
     endfunction
 
     function automatic void all_idle_checks(longint now, string what);
       for (int b = 0; b < num_banks; b++) begin
         if (bank_open[b]) flag("state", $sformatf("%s with %s open", what, bank_name(b)));
-        need(now, pre_time[b], RSD_TRP_PS, "tRP", $sformatf("%s (%s)", what, bank_name(b)));
+        need(now, pre_time[b], limit_ps[T_RP], "tRP", $sformatf("%s (%s)", what, bank_name(b)));
         if (now < refresh_end[b])
           flag("tRFCpb", $sformatf(
                "%s at %0d ps while %s refreshes until %0d ps",
@@ -251,9 +429,9 @@ package rsd_dev_pkg;
     endfunction
 
     function automatic void close_bank(longint now, int bank, string what);
-      need(now, act_time[bank], RSD_TRAS_PS, "tRAS", what);
-      need(now, rd_time[bank], RSD_TRTP_PS, "tRTP", what);
-      need(now, wr_time[bank], RSD_TWR2PRE_PS, "WR to PRE", what);
+      need(now, act_time[bank], limit_ps[T_RAS], "tRAS", what);
+      need(now, rd_time[bank], limit_ps[T_RTP], "tRTP", what);
+      need(now, wr_time[bank], limit_ps[T_WR2PRE], "WR to PRE", what);
       bank_open[bank] = 0;
       pre_time[bank]  = now;
     endfunction
@@ -273,13 +451,13 @@ package rsd_dev_pkg;
           if (!bank_exists(bank, what)) return;
           if (row >= (1 << row_w)) flag("address", {what, " beyond ROW_W"});
           if (bank_open[bank]) flag("state", {what, " to an open bank"});
-          need(now, pre_time[bank], RSD_TRP_PS, "tRP", what);
-          need(now, act_time[bank], RSD_TRC_PS, "tRC", what);
+          need(now, pre_time[bank], limit_ps[T_RP], "tRP", what);
+          need(now, act_time[bank], limit_ps[T_RC], "tRC", what);
           if (now < refresh_end[bank]) flag("tRFCpb", {what, " during its refresh"});
-          need(now, act_any, RSD_TRRDS_PS, "tRRDS", what);
-          need(now, act_group[bg], RSD_TRRDL_PS, "tRRDL", what);
-          need(now, act_window[act_head], RSD_TFAW_PS, "tFAW", what);
-          if (refpb_bank != bank) need(now, refpb_time, RSD_TRREFD_PS, "tRREFD", what);
+          need(now, act_any, limit_ps[T_RRDS], "tRRDS", what);
+          need(now, act_group[bg], limit_ps[T_RRDL], "tRRDL", what);
+          need(now, act_window[act_head], limit_ps[T_FAW], "tFAW", what);
+          if (refpb_bank != bank) need(now, refpb_time, limit_ps[T_RREFD], "tRREFD", what);
           bank_open[bank] = 1;
           open_row[bank] = row;
           act_time[bank] = now;
@@ -312,10 +490,11 @@ package rsd_dev_pkg;
           channel_checks(now, what);
           if (!bank_exists(bank, what)) return;
           if (bank_open[bank]) flag("state", {what, " to an open bank"});
-          need(now, pre_time[bank], RSD_TRP_PS, "tRP", what);
+          need(now, pre_time[bank], limit_ps[T_RP], "tRP", what);
           if (now < refresh_end[bank]) flag("tRFCpb", {what, " during its refresh"});
-          if (refpb_bank != bank) need(now, refpb_time, RSD_TRREFD_PS, "tRREFD", what);
-          refresh_end[bank] = now + RSD_TRFCPB_PS;
+          if (refpb_bank != bank) need(now, refpb_time, limit_ps[T_RREFD], "tRREFD", what);
+          check_refresh_order(bank);
+          refresh_end[bank] = now + limit_ps[T_RFCPB];
           refpb_time = now;
           refpb_bank = bank;
           debt[bank]--;
@@ -348,6 +527,16 @@ package rsd_dev_pkg;
           what = "SRE";
           channel_checks(now, what);
           all_idle_checks(now, what);
+
+          // A tick in the clock of the SRE adds nothing.
+          if (last_tick == now && refresh_running)
+            for (int b = 0; b < num_banks; b++) debt[b]--;
+
+          // Every positive debt is paid, except that a tick in the last three clocks may leave one.
+          if (entry_check)
+            for (int b = 0; b < num_banks; b++)
+            if (debt[b] > ((last_tick != NEVER && now - last_tick <= 4 * RSD_CLOCK_PS) ? 1 : 0))
+              flag("self-refresh entry", $sformatf("SRE with %s at debt %0d", bank_name(b), debt[b]));
           in_self_refresh = 1;
           sre_time = now;
           count_sre++;
@@ -355,10 +544,12 @@ package rsd_dev_pkg;
 
         default: begin
           if (!in_self_refresh) flag("state", "SRX outside self-refresh");
-          need(now, sre_time, RSD_TCKESR_PS, "tCKESR", "SRX");
+          need(now, sre_time, limit_ps[T_CKESR], "tCKESR", "SRX");
           in_self_refresh = 0;
           srx_time = now;
           for (int b = 0; b < BANK_SLOTS; b++) debt[b] = 0;
+          interval_start = now + RSD_CLOCK_PS;
+          next_tick = tick_time(refresh_rate);
         end
       endcase
     endfunction
@@ -380,14 +571,14 @@ package rsd_dev_pkg;
         return NO_KEY;
       end
 
-      need(now, act_time[bank], RSD_TRCD_PS, "tRCD", what);
+      need(now, act_time[bank], limit_ps[T_RCD], "tRCD", what);
       need(now, col_any, RSD_TCCDS_PS, "tCCDS", what);
-      need(now, col_group[bg], RSD_TCCDL_PS, "tCCDL", what);
+      need(now, col_group[bg], limit_ps[T_CCDL], "tCCDL", what);
       if (write) begin
-        need(now, rd_any, RSD_TRD2WR_PS, "RD to WR", what);
+        need(now, rd_any, limit_ps[T_RD2WR], "RD to WR", what);
       end else begin
-        need(now, wr_any, RSD_TWR2RDS_PS, "WR to RD short", what);
-        need(now, wr_group[bg], RSD_TWR2RDL_PS, "WR to RD long", what);
+        need(now, wr_any, limit_ps[T_WR2RDS], "WR to RD short", what);
+        need(now, wr_group[bg], limit_ps[T_WR2RDL], "WR to RD long", what);
       end
 
       col_any = now;
@@ -405,7 +596,7 @@ package rsd_dev_pkg;
       if (ap) begin
         bank_open[bank] = 0;
         pre_time[bank] =
-            later(now + (write ? RSD_TWR2PRE_PS : RSD_TRTP_PS), act_time[bank] + RSD_TRAS_PS);
+            later(now + (write ? limit_ps[T_WR2PRE] : limit_ps[T_RTP]), act_time[bank] + limit_ps[T_RAS]);
         count_ap++;
       end
       return int'(((bank * (1 << RSD_ROW_W_MAX) + open_row[bank]) << RSD_COL_W) | col);

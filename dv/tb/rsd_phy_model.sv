@@ -180,6 +180,11 @@ module rsd_phy_model #(
     g_pc[1].u_dev.device.start_refresh(now);
   endfunction
 
+  function automatic void dev_end_clock(longint now);
+    g_pc[0].u_dev.device.end_clock(now);
+    g_pc[1].u_dev.device.end_clock(now);
+  endfunction
+
   function automatic void dev_stop_refresh();
     g_pc[0].u_dev.device.stop_refresh();
     g_pc[1].u_dev.device.stop_refresh();
@@ -453,6 +458,7 @@ module rsd_phy_model #(
         rsd_tb_pkg::fail("phy", "command issued before phy_init_complete");
       update_checks();
       take_commands();
+      dev_end_clock(edge_time);
       take_write_data();
       drive_read_data();
       answer_ctrl_update();
@@ -460,9 +466,10 @@ module rsd_phy_model #(
   end
 
   // SETTINGS AND COUNTERS FOR TESTS
+  // The rate follows the temperature of the previous clock, so it changes from the next clock on.
   task automatic set_refresh_rate(input int rate);
-    g_pc[0].u_dev.device.set_refresh_rate(rate);
-    g_pc[1].u_dev.device.set_refresh_rate(rate);
+    g_pc[0].u_dev.device.set_refresh_rate(rate, $time);
+    g_pc[1].u_dev.device.set_refresh_rate(rate, $time);
   endtask
 
   task automatic set_refresh_check(input bit enable);

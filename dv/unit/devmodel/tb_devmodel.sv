@@ -379,6 +379,96 @@ rsd_dev_model #(
     expect_value("MRS stores its value", u_dev.device.mode_register(4), 'h33);
   endtask
 
+  // PROGRAMMED TIMINGS, RATE CHANGES, REFRESH ORDER AND SELF-REFRESH ENTRY
+  task automatic programmed_cases();
+    // tRC of 30 slots below tRAS of 45 plus tRP of 17: each limit holds on its own.
+    start(0);
+    u_dev.device.set_timing(rsd_dev_pkg::T_RAS, 45);
+    u_dev.device.set_timing(rsd_dev_pkg::T_RP, 17);
+    u_dev.device.set_timing(rsd_dev_pkg::T_RC, 30);
+    act(0, 0, 0, 0);
+    pre(45 * RSD_SLOT_PS, 0, 0, 0);
+    act(62 * RSD_SLOT_PS, 0, 0, 0);
+    legal("programmed tRAS and tRP with tRC below their sum");
+
+    start(1);
+    u_dev.device.set_timing(rsd_dev_pkg::T_RAS, 45);
+    u_dev.device.set_timing(rsd_dev_pkg::T_RC, 30);
+    act(0, 0, 0, 0);
+    pre(44 * RSD_SLOT_PS, 0, 0, 0);
+    illegal("programmed tRAS one slot short", "tRAS");
+
+    start(1);
+    u_dev.device.set_timing(rsd_dev_pkg::T_RC, 70);
+    act(0, 0, 0, 0);
+    pre(RSD_TRAS_PS, 0, 0, 0);
+    act(69 * RSD_SLOT_PS, 0, 0, 0);
+    illegal("programmed tRC of 70 slots", "tRC");
+
+    start(0);
+    u_dev.device.set_timing(rsd_dev_pkg::T_RCD, 0);
+    act(0, 0, 0, 0);
+    void'(rd(0, 0, 0, 0));
+    legal("programmed tRCD of zero");
+
+    // A programmed tREFI sets the interval, 1,200 slots ticking every 600 clocks at 1x.
+    start(0);
+    u_dev.device.set_timing(rsd_dev_pkg::T_REFI, 1200);
+    u_dev.device.advance(2 * 600 * RSD_CLOCK_PS - RSD_CLOCK_PS);
+    expect_value("two ticks of a programmed tREFI", u_dev.device.bank_debt(0), 8);
+
+    // A step to 4x late in an interval gives one tick at once, then the 4x interval.
+    start(0);
+    u_dev.device.advance(1500 * RSD_CLOCK_PS);
+    u_dev.device.set_refresh_rate(4, 1500 * RSD_CLOCK_PS + RSD_CLOCK_PS / 2);
+    u_dev.device.advance(1501 * RSD_CLOCK_PS + RSD_CLOCK_PS / 2);
+    expect_value("one tick at a late step to 4x", u_dev.device.bank_debt(0), 7);
+    u_dev.device.advance(1501 * RSD_CLOCK_PS + 389 * RSD_CLOCK_PS);
+    expect_value("no second tick before the 4x interval", u_dev.device.bank_debt(0), 7);
+    u_dev.device.advance(1501 * RSD_CLOCK_PS + 391 * RSD_CLOCK_PS);
+    expect_value("second tick after the 4x interval", u_dev.device.bank_debt(0), 8);
+    legal("a late step to 4x stays within the limit");
+
+    // Refresh order: the highest debt first, the lowest index among equal debts
+    start(1);
+    u_dev.device.order_check = 1;
+    row(0, RSD_CMD_REFPB, 0, 0, 0);
+    for (int c = 0; c < 100; c++) u_dev.device.end_clock(longint'(c) * RSD_CLOCK_PS);
+    row(100 * RSD_CLOCK_PS, RSD_CMD_REFPB, 0, 0, 0);
+    u_dev.device.order_check = 0;
+    illegal("REFpb to a lower debt while a closed bank owes more", "refresh order");
+
+    start(1);
+    u_dev.device.order_check = 1;
+    for (int c = 0; c < 6; c++) u_dev.device.end_clock(longint'(c) * RSD_CLOCK_PS);
+    row(10 * RSD_CLOCK_PS, RSD_CMD_REFPB, 0, 1, 1);
+    u_dev.device.order_check = 0;
+    illegal("REFpb to a higher index among equal debts", "refresh order");
+
+    start(0);
+    u_dev.device.order_check = 1;
+    for (int c = 0; c < 6; c++) u_dev.device.end_clock(longint'(c) * RSD_CLOCK_PS);
+    row(10 * RSD_CLOCK_PS, RSD_CMD_REFPB, 0, 0, 0);
+    u_dev.device.order_check = 0;
+    legal("REFpb to the lowest index among equal debts");
+
+    // SRE with a debt left
+    start(1);
+    u_dev.device.entry_check = 1;
+    u_dev.device.stop_refresh();
+    row(0, RSD_CMD_SRE);
+    u_dev.device.entry_check = 0;
+    illegal("SRE with debt 6", "self-refresh entry");
+
+    start(0);
+    u_dev.device.entry_check = 1;
+    u_dev.device.stop_refresh();
+    for (int i = 0; i < 6; i++) row(i * RSD_TRFCAB_PS, RSD_CMD_REFAB);
+    row(6 * RSD_TRFCAB_PS, RSD_CMD_SRE);
+    u_dev.device.entry_check = 0;
+    legal("SRE with every debt paid");
+  endtask
+
   // REFRESH DEBT
   task automatic refresh_cases();
     start(0);
@@ -412,7 +502,7 @@ rsd_dev_model #(
 
     start(1);
     u_dev.device.set_refresh_rate(2);
-    u_dev.device.advance(3 * (RSD_TREFI_PS / 2) - 1);
+    u_dev.device.advance(3 * (RSD_TREFI_PS / 2) - RSD_CLOCK_PS - 1);
     if (u_dev.device.violations.size() != 0)
       report("2x rate tick spacing", 0, "flagged before the third tick");
     u_dev.device.advance(3 * (RSD_TREFI_PS / 2));
@@ -450,7 +540,7 @@ rsd_dev_model #(
     start(1);
     row(0, RSD_CMD_SRE);
     row(20_000_000, RSD_CMD_SRX);
-    u_dev.device.advance(55_000_000);
+    u_dev.device.advance(56_000_000);
     illegal("nine ticks after self-refresh exit", "refresh debt");
 
     start(0);
@@ -460,7 +550,7 @@ rsd_dev_model #(
     expect_value("no ticks while refresh is stopped", u_dev.device.bank_debt(3), -5);
     u_dev.device.start_refresh(40 * RSD_TREFI_PS);
     expect_value("refresh start raises the debt to the forced level", u_dev.device.bank_debt(3), 6);
-    u_dev.device.advance(42 * RSD_TREFI_PS - 1);
+    u_dev.device.advance(42 * RSD_TREFI_PS - RSD_CLOCK_PS - 1);
     expect_value("ticks restart from the refresh start", u_dev.device.bank_debt(3), 7);
     u_dev.device.power_up();
     u_dev.device.advance(2 * RSD_TREFI_PS);
@@ -561,6 +651,7 @@ rsd_dev_model #(
     state_cases();
     refresh_cases();
     data_cases();
+    programmed_cases();
 
     if (rsd_tb_pkg::error_count != 0) begin
       failures++;
