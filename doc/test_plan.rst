@@ -32,13 +32,66 @@ Forwarding and merging          raw_order, o2, o3, case_model_o2, case_model_two
 Read-merge-write                partial, case_model_o1, case_model_rmw_order, case_rmw_reserve_chain,
                                 case_partial_vs_read
 Stale scheduler candidates      case_model_stale
-Refresh and temperature rate    refresh_hot, refresh_forced_hit, case_refresh_hit_stream
-Self-refresh                    self_refresh, reset_sr
-Initialization table            init_default, init_table
+Refresh and temperature rate    refresh_hot, refresh_step, refresh_forced_hit, case_refresh_hit_stream
+Self-refresh                    self_refresh, sr_rules, sr_race, reset_sr
+Initialization table            init_default, init_table, init_skew
 PHY and controller updates      update_phy, update_ctrl, case_update_back_to_back
 Registers and counters          registers, counters
-Reset                           reset_mid, first_cycle, reset_full, reset_sr, case_reset_full
+Reset                           reset_mid, first_cycle, reset_first, reset_full, reset_sr, reset_states,
+                                case_reset_full
 =============================== ======================================================================
+
+Control tests
+-------------
+
+The tests of dv/tests/ctrl_tests.list take their expected values from the specification and the register
+header, never from the design. The device model behind each pseudo-channel checks every command against the
+timing set and keeps each bank's refresh debt from the commands it sees and the tick rule of the specification.
+A test that writes timing registers hands the values it wrote to the device models with the write that sets
+INIT_START, and the models then check each limit at its programmed slot count.
+
+=============== =========================================== ==================================================
+Test            Stimulus                                    Checks
+=============== =========================================== ==================================================
+init_default    Default table, PHY training longer than     Default entries (a wait of 149 clocks, PREA, a
+                INIT_START, requests waiting on the port    wait of 6, MRS0 to MRS6, two REFab), exact table
+                                                            spacing, INIT_BUSY, READY, mode registers, data
+init_table      A table with waits of 200 and 9 clocks,     Each command entry in clock R + 3 plus the waits
+                INIT_LEN of 5 and entries past it           before it, or later only where the timing set
+                                                            holds it, nothing past INIT_LEN, the lock
+init_skew       A table of REFab, PREA and MRS entries      Each command entry exactly once per PC and in
+                close together with waits of 0 to 7, run    table order, no other row command before READY,
+                after power-up and after four resets that   MRS only from the table, mode registers, data
+                land behind a REFpb or a WR of one PC
+registers       Reset values, every pattern and every byte  Read-back, PSLVERR, locks, a byte lane with a
+                strobe pattern on every writable register,  clear strobe changes nothing (including the W1C
+                CTRL and ERROR without byte 0, two          bits of ERROR and the CTRL bits), irq, and every
+                programmed timing sets under closed-page    programmed limit at the device model, whatever
+                and open-page traffic with a self-refresh   the other registers hold
+refresh_step    Open-page row hits on every bank, so        Debt of every bank within -8 to +8, no
+                refresh is postponed to the forced level,   DEBT_LIMIT, STATUS rate fields, each REFpb to the
+                sensor steps from 1x to 4x and 2x to 4x     highest-debt bank among those that owed refresh
+                late in an interval                         and could take it (from the debts four clocks
+                                                            before the REFpb), data
+sr_rules        SR_REQ with requests for one PC, requests   No SRE with a request handshaked two or more
+                inside tXS, the idle timeout, and requests  clocks earlier still outstanding, debt paid at SRE
+                swept through entries that pay postponed    (a tick in the last three clocks may leave 1),
+                refresh                                     only SRX in self-refresh, tXS, the other PC stays
+                                                            in self-refresh, re-entry with SR_REQ set, SRE no
+                                                            earlier than SR_IDLE after the last busy clock
+reset_states    Reset during the table, a PHY update, a     APB in the first clock after each reset, no
+                controller update, a self-refresh entry     update handshake and no AXI ready before
+                and inside tXS, with requests waiting on    INIT_START, the table once per PC after each
+                the port across each reset                  reset, data of the requests accepted at READY
+=============== =========================================== ==================================================
+
+refresh_step reports the age-cap error bit without failing on it, because the test aims at the debt bound and
+the age cap has tests of its own.
+
+Reset coverage. reset_mid and reset_first reset in mid-traffic, reset_full with full queues, reset_sr and
+reset_first during self-refresh, and reset_states in the other states listed above. first_cycle, reset_first,
+reset_full and reset_states each present an APB access in the first clock after the reset and AXI requests
+that are accepted in the first clock of READY.
 
 Coverage
 --------

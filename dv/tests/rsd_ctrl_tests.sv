@@ -81,12 +81,12 @@ module rsd_ctrl_tests #(
   // SPECIFICATION FIGURES
   localparam int CLOCK_PS = 2500;
   localparam int TREFI_CLOCKS = 1560;  // 3.9 us
-  localparam int TMRD_PS = 15000;
   localparam int ACK_BOUND = 96;  // clocks, no bank at the forced level
   localparam int REFAB_CLOCKS = 140;  // tRFCab
   localparam int ACK_BOUND_MAX = 516;
   localparam int UPDATE_HOLD_MAX = 400;  // 1 us
-  localparam int DEFAULT_WAIT = 150;
+  localparam int DEFAULT_WAIT = 149;  // tRFCab plus WR to PRE in whole clocks
+  localparam int DEFAULT_TMRD_WAIT = 6;
   localparam int DEBT_LIMIT = 8;
 
   // Row commands on the port
@@ -123,14 +123,64 @@ module rsd_ctrl_tests #(
     endcase
   endfunction
 
+  function automatic logic [31:0] lanes(input logic [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  // PROGRAMMED TIMINGS
+  // The test keeps what it wrote to the timing registers and hands it to the device models with the write that
+  // sets INIT_START, which locks them. A reset returns the registers to the timing set.
+  int timing_value[20];
+  bit timing_written[20];
+
+  function automatic void forget_timings();
+    for (int n = 0; n < 20; n++) begin
+      timing_value[n]   = TIMING_RESET[n];
+      timing_written[n] = 0;
+    end
+  endfunction
+
+  initial forget_timings();
+  always @(negedge tb_top.rst_n) forget_timings();
+
+  function automatic void note_timing_write(input int offset, input logic [31:0] data, input logic [3:0] strb);
+    logic [31:0] merged;
+    for (int n = 0; n < 20; n++) begin
+      if (offset == rsd_regs_timing(rsd_regs_timing_index(n))) begin
+        merged = (32'(timing_value[n]) & ~lanes(strb)) | (data & lanes(strb));
+        timing_value[n] = int'(merged & ((n == 19) ? 32'h1fff : 32'h1ff));
+        timing_written[n] = 1;
+      end
+    end
+  endfunction
+
+  function automatic void hand_over_timings();
+    tb_top.u_phy.g_pc[0].u_dev.device.default_timings();
+    tb_top.u_phy.g_pc[1].u_dev.device.default_timings();
+    for (int n = 0; n < 20; n++) begin
+      if (!timing_written[n]) continue;
+      tb_top.u_phy.g_pc[0].u_dev.device.set_timing(n, timing_value[n]);
+      tb_top.u_phy.g_pc[1].u_dev.device.set_timing(n, timing_value[n]);
+    end
+  endfunction
+
+  // Row-slot clocks of a limit, because row commands sit at slot 0 of their clock
+  function automatic int timing_clocks(input int n);
+    return (timing_value[n] + 1) / 2;
+  endfunction
+
   // APB
   task automatic reg_write(input int offset, input logic [31:0] data, input logic [3:0] strb = 4'hf,
                            input bit expect_error = 0);
     bit slverr;
+    bit starts;
+    starts = (offset == rsd_regs_ctrl()) && strb[0] && (data & rsd_regs_ctrl_init_start()) != 0;
+    if (starts) hand_over_timings();
     tb_top.u_apb.apb_write(12'(offset), data, strb, slverr);
     if (slverr != expect_error)
       fail("ctrl", $sformatf("write 0x%03x = %08x strobes %b: PSLVERR %0d, expected %0d", offset, data, strb,
                              slverr, expect_error));
+    if (!slverr) note_timing_write(offset, data, strb);
   endtask
 
   task automatic reg_read(input int offset, output logic [31:0] data, input bit expect_error = 0);
@@ -262,6 +312,21 @@ module rsd_ctrl_tests #(
   longint unsigned ctrl_rises[$];
   longint unsigned commands_in_ctrl_update = 0;
 
+  // INIT_START and the AXI port
+  longint unsigned init_write_clock = NEVER;  // the clock that completes the write setting INIT_START
+  longint unsigned first_request_clock = NEVER;  // first AR or AW handshake after reset
+  longint unsigned request_clocks[$];  // every AR and AW handshake
+  longint outstanding = 0;  // AXI requests from handshake to last R beat or B
+  longint outstanding_history[8];  // after each clock, by clock modulo 8
+  longint unsigned last_busy_clock = 0;  // last clock that ended with a request outstanding
+  longint unsigned last_column_clock[NUM_PC];
+
+  // Self-refresh at the port
+  bit sr_watch = 0;
+  longint unsigned sre_clocks[NUM_PC][$];
+  longint unsigned srx_clocks[NUM_PC][$];
+  int sre_late = 0;  // SRE with a request outstanding D clocks before it
+
   // Refresh debt seen by the device model
   bit debt_watch = 0;
   int debt_max = -100;
@@ -305,9 +370,30 @@ module rsd_ctrl_tests #(
       update_acked = 0;
       prev_update_req = 0;
       prev_ctrl_req = 0;
+      init_write_clock = NEVER;
+      first_request_clock = NEVER;
+      outstanding = 0;
+      foreach (outstanding_history[i]) outstanding_history[i] = 0;
       for (int pc = 0; pc < NUM_PC; pc++) for (int bank = 0; bank < 64; bank++) fresh_row[pc][bank] = 0;
     end else begin
       bit any_command;
+
+      // APB AND AXI HANDSHAKES
+      if (tb_top.s_apb_psel && tb_top.s_apb_penable && tb_top.s_apb_pready && !tb_top.s_apb_pslverr &&
+          tb_top.s_apb_pwrite && tb_top.s_apb_paddr == 12'(rsd_regs_ctrl()) && tb_top.s_apb_pstrb[0] &&
+          (tb_top.s_apb_pwdata & rsd_regs_ctrl_init_start()) != 0 && init_write_clock == NEVER)
+        init_write_clock = cycle;
+      if ((tb_top.s_axi_arvalid && tb_top.s_axi_arready) || (tb_top.s_axi_awvalid && tb_top.s_axi_awready))
+        if (first_request_clock == NEVER) first_request_clock = cycle;
+      if ((tb_top.s_axi_arvalid && tb_top.s_axi_arready) || (tb_top.s_axi_awvalid && tb_top.s_axi_awready))
+        request_clocks.push_back(cycle);
+      if (request_clocks.size() > 64) void'(request_clocks.pop_front());
+      outstanding += longint'(tb_top.s_axi_arvalid && tb_top.s_axi_arready) +
+          longint'(tb_top.s_axi_awvalid && tb_top.s_axi_awready);
+      outstanding -= longint'(tb_top.s_axi_rvalid && tb_top.s_axi_rready && tb_top.s_axi_rlast) +
+          longint'(tb_top.s_axi_bvalid && tb_top.s_axi_bready);
+      outstanding_history[cycle%8] = outstanding;
+      if (outstanding != 0) last_busy_clock = cycle;
       if (tb_top.phy_init_complete && init_complete_clock == NEVER) init_complete_clock = cycle;
       if ((tb_top.s_axi_arready || tb_top.s_axi_awready || tb_top.s_axi_wready) && axi_ready_clock == NEVER)
         axi_ready_clock = cycle;
@@ -329,6 +415,15 @@ module rsd_ctrl_tests #(
           if (event_.cmd == CMD_REFPB) bank_refreshes[pc][event_.bank]++;
           if (event_.cmd == CMD_REFAB) for (int bank = 0; bank < 64; bank++) bank_refreshes[pc][bank]++;
           if (event_.cmd == CMD_REFAB && update_open && !update_acked) update_refabs[pc]++;
+          if (event_.cmd == CMD_SRE) sre_clocks[pc].push_back(cycle);
+          if (event_.cmd == CMD_SRX) srx_clocks[pc].push_back(cycle);
+
+          // Every request handshaked D = 2 clocks or more before an SRE has completed by then.
+          if (event_.cmd == CMD_SRE && sr_watch && outstanding_history[(cycle-2)%8] != 0) begin
+            sre_late++;
+            fail("ctrl", $sformatf("PC%0d SRE with %0d requests outstanding two clocks before it", pc,
+                                   outstanding_history[(cycle-2)%8]));
+          end
           if (log_rows) row_log.push_back(event_);
         end
       end
@@ -341,6 +436,7 @@ module rsd_ctrl_tests #(
           bank = int'({tb_top.phy_col_sid[port*2+:2], tb_top.phy_col_bg[port*2+:2], tb_top.phy_col_ba[port*2+:2]});
           direction = int'(tb_top.phy_col_write[port]);
           if (first_column_clock == NEVER) first_column_clock = cycle;
+          last_column_clock[pc] = cycle;
           if (direction == 1) begin
             column_writes[pc]++;
             last_write_clock = cycle;
@@ -493,9 +589,7 @@ module rsd_ctrl_tests #(
         tb_top.u_phy.g_pc[1].u_dev.device.in_self_refresh;
   endfunction
 
-  // INITIALIZATION SEQUENCE CHECK
-  // The logged row commands before READY must be the non-wait entries of the table, issued on both pseudo-channels,
-  // each entry only once the previous one is out on both.
+  // TABLE ENTRIES
   typedef struct {
     int kind;
     int wait_clocks;
@@ -512,80 +606,193 @@ module rsd_ctrl_tests #(
     return e;
   endfunction
 
-  task automatic check_sequence(input entry_t table_entries[$], input longint unsigned start_clock);
-    longint unsigned issued[NUM_PC][$];
-    longint unsigned earliest;
-    int position[NUM_PC];
-    int commands = 0;
-    position = '{default: 0};
-    foreach (table_entries[i]) if (table_entries[i].kind != 0) commands++;
-    foreach (row_log[i]) begin
-      row_event_t ev = row_log[i];
-      int index;
-      if (ev.clock > ready_clock) continue;
-      index = position[ev.pc];
-      if (index >= commands) begin
-        fail("ctrl", $sformatf("PC%0d extra %s at clock %0d during initialization", ev.pc, cmd_name(ev.cmd), ev.clock));
-        continue;
-      end
-      issued[ev.pc].push_back(ev.clock);
-      position[ev.pc]++;
-    end
-    for (int pc = 0; pc < NUM_PC; pc++)
-      if (position[pc] != commands)
-        fail("ctrl", $sformatf("PC%0d issued %0d initialization commands, table has %0d", pc, position[pc], commands));
+  // TABLE COMMANDS AT THE PORT
+  // Every command entry goes out exactly once on each PC, in table order, in clock R + 3 plus the waits before it,
+  // or later only where the timing set holds it. R is the clock in which the later PC issued the previous
+  // command entry, and for the first one the first clock with phy_init_complete set that is at least two
+  // clocks after the INIT_START write. READY follows the last command entry's R by 2 plus the waits after it.
+  typedef struct {
+    int cmd;
+    int mr;
+    int value;
+    int waits;
+  } table_command_t;
 
-    // Walk the table with both logs.
-    begin
-      int k = 0;
-      int log_index[NUM_PC];
-      longint unsigned previous_done = start_clock;
-      int pending_wait = 0;
-      log_index = '{default: 0};
-      foreach (table_entries[i]) begin
-        entry_t e = table_entries[i];
-        if (e.kind == 0) begin
-          pending_wait += e.wait_clocks + 1;
+  function automatic int entry_command(input int kind);
+    return (kind == 1) ? CMD_MRS : (kind == 2) ? CMD_PREA : CMD_REFAB;
+  endfunction
+
+  // Clocks that the timing set puts between an earlier table command and a later one on one PC
+  function automatic int table_gap(input int earlier, input int later);
+    if (earlier == CMD_REFAB) return timing_clocks(14);
+    if (earlier == CMD_MRS) return timing_clocks(18);
+    if (earlier == CMD_PREA && later != CMD_PREA) return timing_clocks(1);
+    return 0;
+  endfunction
+
+  // Without exact, only the commands, their order and their count are checked, up to the first AXI ready.
+  function automatic void check_table(input logic [31:0] words[$], input string what, input bit exact = 1);
+    table_command_t expected[$];
+    row_event_t seen[NUM_PC][$];
+    longint unsigned reference, ready_expected, last_command = 0;
+    int waits = 0;
+    int mrs_count = 0;
+
+    foreach (words[i]) begin
+      entry_t e = decode_entry(words[i]);
+      if (e.kind == 0) begin
+        waits += (e.wait_clocks == 0) ? 1 : e.wait_clocks;
+      end else begin
+        expected.push_back('{cmd: entry_command(e.kind), mr: e.mr, value: e.value, waits: waits});
+        if (e.kind == 1) mrs_count++;
+        waits = 0;
+      end
+    end
+    if (init_write_clock == NEVER || init_complete_clock == NEVER) begin
+      fail("ctrl", {what, ": INIT_START write or phy_init_complete not seen"});
+      return;
+    end
+    reference = (init_complete_clock > init_write_clock + 2) ? init_complete_clock : init_write_clock + 2;
+
+    // Commands of each PC from INIT_START on
+    foreach (row_log[i])
+      if (row_log[i].clock >= init_write_clock) seen[row_log[i].pc].push_back(row_log[i]);
+
+    foreach (expected[k]) begin
+      longint unsigned issued[NUM_PC];
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        longint unsigned due = reference + 3 + expected[k].waits;
+        issued[pc] = NEVER;
+        if (seen[pc].size() <= k) begin
+          fail("ctrl", $sformatf("%s: PC%0d issued %0d table commands, the table has %0d", what, pc, seen[pc].size(),
+                                 expected.size()));
           continue;
         end
-        for (int pc = 0; pc < NUM_PC; pc++) begin
-          int n = 0;
-          row_event_t ev;
-          bit found = 0;
-          foreach (row_log[j]) begin
-            if (row_log[j].pc != pc || row_log[j].clock > ready_clock) continue;
-            if (n == k) begin
-              ev = row_log[j];
-              found = 1;
-              break;
-            end
-            n++;
-          end
-          if (!found) continue;
-          case (e.kind)
-            1: if (ev.cmd != CMD_MRS || ev.mr != e.mr || ev.value != e.value)
-                fail("ctrl", $sformatf("PC%0d entry %0d: %s MR%0d=%02x, table has MRS MR%0d=%02x", pc, i,
-                                       cmd_name(ev.cmd), ev.mr, ev.value, e.mr, e.value));
-            2: if (ev.cmd != CMD_PREA) fail("ctrl", $sformatf("PC%0d entry %0d: %s, table has PREA", pc, i, cmd_name(ev.cmd)));
-            default: if (ev.cmd != CMD_REFAB)
-                fail("ctrl", $sformatf("PC%0d entry %0d: %s, table has REFab", pc, i, cmd_name(ev.cmd)));
-          endcase
-          // One clock of slack for where the start is sampled.
-          if (ev.clock + 1 < previous_done + pending_wait)
-            fail("ctrl", $sformatf("PC%0d entry %0d at clock %0d, before the previous entry plus its wait (%0d + %0d)",
-                                   pc, i, ev.clock, previous_done, pending_wait));
-        end
-        if (issued[0].size() > k && issued[1].size() > k)
-          previous_done = (issued[0][k] > issued[1][k]) ? issued[0][k] : issued[1][k];
-        pending_wait = 0;
-        k++;
+        if (seen[pc][k].cmd != expected[k].cmd ||
+            (expected[k].cmd == CMD_MRS && (seen[pc][k].mr != expected[k].mr || seen[pc][k].value != expected[k].value)))
+          fail("ctrl", $sformatf("%s: PC%0d table command %0d is %s MR%0d=%02x, the table has %s MR%0d=%02x", what, pc,
+                                 k, cmd_name(seen[pc][k].cmd), seen[pc][k].mr, seen[pc][k].value,
+                                 cmd_name(expected[k].cmd), expected[k].mr, expected[k].value));
+        for (int j = 0; j < k; j++)
+          if (seen[pc][j].clock + table_gap(seen[pc][j].cmd, expected[k].cmd) > due)
+            due = seen[pc][j].clock + table_gap(seen[pc][j].cmd, expected[k].cmd);
+        issued[pc] = seen[pc][k].clock;
+        if (exact && issued[pc] != due)
+          fail("ctrl", $sformatf("%s: PC%0d table command %0d (%s) at clock %0d, expected %0d (R %0d, waits %0d)", what,
+                                 pc, k, cmd_name(expected[k].cmd), issued[pc], due, reference, expected[k].waits));
       end
+      if (issued[0] == NEVER || issued[1] == NEVER) return;
+      reference = (issued[0] > issued[1]) ? issued[0] : issued[1];
+      last_command = reference;
+      if (issued[0] != issued[1]) note("ctrl", $sformatf("%s: table command %0d on PC0 at %0d and PC1 at %0d", what, k,
+                                                         issued[0], issued[1]));
     end
+
+    // Nothing else before READY, and MRS only from the table
+    ready_expected = exact ? reference + 2 + waits : axi_ready_clock;
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      int mrs_seen = 0;
+      for (int i = expected.size(); i < seen[pc].size(); i++)
+        if (seen[pc][i].clock < ready_expected)
+          fail("ctrl", $sformatf("%s: PC%0d extra %s at clock %0d, READY due at %0d", what, pc,
+                                 cmd_name(seen[pc][i].cmd), seen[pc][i].clock, ready_expected));
+      foreach (seen[pc][i]) if (seen[pc][i].cmd == CMD_MRS) mrs_seen++;
+      if (mrs_seen != mrs_count)
+        fail("ctrl", $sformatf("%s: PC%0d issued %0d MRS, the table has %0d", what, pc, mrs_seen, mrs_count));
+    end
+    if (axi_ready_clock < ready_expected)
+      fail("ctrl", $sformatf("%s: AXI ready at clock %0d, READY due at %0d", what, axi_ready_clock, ready_expected));
+    note("ctrl", $sformatf("%s: %0d table commands, last at %0d, READY due at %0d, AXI ready at %0d", what,
+                           expected.size(), last_command, ready_expected, axi_ready_clock));
+  endfunction
+
+  task automatic load_table(input logic [31:0] words[$]);
+    foreach (words[i]) reg_write(rsd_regs_table(i), words[i]);
+    reg_write(rsd_regs_init_len(), words.size());
+  endtask
+
+  // INIT SKEW
+  // A table of REFab, PREA and MRS entries close together, run after power-up and after resets that land just
+  // behind a refresh or a write of one PC, with requests waiting on the port from before INIT_START.
+  task automatic test_init_skew();
+    logic [31:0] words[$];
+    words = '{
+        rsd_regs_table_wait(149),
+        rsd_regs_table_prea(),
+        rsd_regs_table_refab(),
+        rsd_regs_table_prea(),
+        rsd_regs_table_refab(),
+        rsd_regs_table_mrs(1, 8'h31),
+        rsd_regs_table_refab(),
+        rsd_regs_table_wait(0),
+        rsd_regs_table_prea(),
+        rsd_regs_table_mrs(2, 8'h32),
+        rsd_regs_table_wait(3),
+        rsd_regs_table_refab(),
+        rsd_regs_table_refab(),
+        rsd_regs_table_mrs(3, 8'h33),
+        rsd_regs_table_prea(),
+        rsd_regs_table_wait(1),
+        rsd_regs_table_mrs(4, 8'h34),
+        rsd_regs_table_mrs(5, 8'h35),
+        rsd_regs_table_wait(7)
+    };
+    log_rows = 1;
+    power_on();
+    for (int round = 0; round < 5; round++) begin
+      string what = $sformatf("round %0d", round);
+      clocks(4);
+      load_table(words);
+      for (int i = 0; i < 4; i++) begin
+        read_chunk(i, random_chunk(15));
+        write_chunk(8 + i, random_chunk(15));
+      end
+      row_log.delete();
+      init_and_wait();
+      tb_top.u_phy.set_refresh_check(1);
+      check_table(words, what, 0);
+      for (int pc = 0; pc < NUM_PC; pc++)
+        if (device_mode_register(pc, 3) != 8'h33)
+          fail("ctrl", $sformatf("%s: PC%0d MR3 is %02x", what, pc, device_mode_register(pc, 3)));
+      if (round == 4) break;
+
+      // Reset in mid-operation, behind a refresh or a write of one PC
+      fork
+        forever random_traffic(100, 15, 50);
+        begin
+          longint unsigned mark = cycle;
+          int target_pc = round % 2;
+          int target_cmd = (round < 2) ? CMD_REFPB : -1;
+          bit found = 0;
+          clocks(300 + 200 * round);
+          while (!found && cycle < mark + 20000) begin
+            @(posedge tb_top.clk);
+            #1;
+            if (target_cmd >= 0)
+              found = tb_top.phy_row_valid[target_pc] && int'(tb_top.phy_row_cmd[target_pc*3+:3]) == target_cmd;
+            else found = tb_top.phy_col_valid[target_pc*2] && tb_top.phy_col_write[target_pc*2];
+          end
+          if (found) @(posedge tb_top.clk);
+          else note("ctrl", $sformatf("%s: no target command before the reset", what));
+        end
+      join_any
+      disable fork;
+
+      // The controller forgets pulled-in refresh at a reset, so the five REFab of the table can take a bank the
+      // device still counts as pulled in below -8. The debt check is off until READY for that reason.
+      reset_async(3);
+      tb_top.u_phy.set_refresh_check(0);
+      release_reset();
+    end
+    wait_idle();
+    require_checked(1000);
+    log_rows = 0;
   endtask
 
   // INIT DEFAULT
   task automatic test_init_default();
     logic [31:0] word, status;
+    logic [31:0] default_words[12];
     entry_t table_entries[$];
     longint unsigned start_clock;
     int mrs_seen = 0;
@@ -598,16 +805,15 @@ module rsd_ctrl_tests #(
     clear_monitor();
     for (int n = 0; n < 12; n++) begin
       reg_read(rsd_regs_table(n), word);
+      default_words[n] = word;
       table_entries.push_back(decode_entry(word));
     end
     reg_expect(rsd_regs_init_len(), 12, "INIT_LEN");
-    // A wait of 150 clocks is read as either the field value or the hold, which is one longer.
-    if (table_entries[0].kind != 0 || table_entries[0].wait_clocks + 1 < DEFAULT_WAIT ||
-        table_entries[0].wait_clocks > DEFAULT_WAIT)
+    if (table_entries[0].kind != 0 || table_entries[0].wait_clocks != DEFAULT_WAIT)
       fail("ctrl", $sformatf("default entry 0 is kind %0d wait %0d, expected a wait of %0d", table_entries[0].kind,
                              table_entries[0].wait_clocks, DEFAULT_WAIT));
     if (table_entries[1].kind != 2) fail("ctrl", "default entry 1 is not PREA");
-    if (table_entries[2].kind != 0 || (table_entries[2].wait_clocks + 1) * CLOCK_PS < TMRD_PS)
+    if (table_entries[2].kind != 0 || table_entries[2].wait_clocks != DEFAULT_TMRD_WAIT)
       fail("ctrl", $sformatf("default entry 2 is kind %0d wait %0d, expected a wait of tMRD", table_entries[2].kind,
                              table_entries[2].wait_clocks));
     for (int n = 3; n < 10; n++)
@@ -643,7 +849,11 @@ module rsd_ctrl_tests #(
                              not_ready_clock));
     if (first_column_clock < ready_clock - 4)
       fail("ctrl", $sformatf("column command at clock %0d, before READY", first_column_clock));
-    check_sequence(table_entries, (init_complete_clock > start_clock) ? init_complete_clock : start_clock);
+    begin
+      logic [31:0] run[$];
+      for (int n = 0; n < 12; n++) run.push_back(default_words[n]);
+      check_table(run, "default table");
+    end
     for (int pc = 0; pc < NUM_PC; pc++)
       for (int n = 3; n < 10; n++)
         if (device_mode_register(pc, table_entries[n].mr) != table_entries[n].value)
@@ -678,7 +888,11 @@ module rsd_ctrl_tests #(
     for (int n = 0; n < 5; n++) table_entries.push_back(decode_entry(words[n]));
 
     init_and_wait();
-    check_sequence(table_entries, init_start_clock);
+    begin
+      logic [31:0] run[$];
+      for (int n = 0; n < 5; n++) run.push_back(words[n]);
+      check_table(run, "init_table");
+    end
     foreach (row_log[i])
       if (row_log[i].clock <= ready_clock && row_log[i].cmd == CMD_MRS && row_log[i].mr != 2)
         fail("ctrl", $sformatf("PC%0d MRS MR%0d issued from past INIT_LEN", row_log[i].pc, row_log[i].mr));
@@ -746,6 +960,39 @@ module rsd_ctrl_tests #(
     end
     reg_write(r.offset, r.reset);
     reg_expect(r.offset, r.reset, {r.name, " restored"});
+  endtask
+
+  // A value, then its complement under each strobe pattern. A lane with a clear strobe keeps the value. The value
+  // is nonzero in byte 0, so RMW_RESERVE never becomes zero.
+  task automatic strobe_lanes(input register_t r);
+    logic [3:0] strobes[9] = '{4'b0000, 4'b0001, 4'b0010, 4'b0100, 4'b1000, 4'b1110, 4'b1101, 4'b1011, 4'b0111};
+    logic [31:0] value = 32'h9a5c_3615 & r.mask;
+    foreach (strobes[i]) begin
+      logic [31:0] expected = ((value & ~lanes(strobes[i])) | (~value & lanes(strobes[i]))) & r.mask;
+      reg_write(r.offset, value);
+      reg_write(r.offset, ~value, strobes[i]);
+      reg_expect(r.offset, expected, $sformatf("%s after writing %08x with strobes %b", r.name, ~value, strobes[i]));
+    end
+    reg_write(r.offset, r.reset);
+  endtask
+
+  // Counters and CTRL after a CTRL write whose byte 0 is not strobed
+  task automatic ctrl_without_byte0(input logic [31:0] ctrl_now, input string when);
+    logic [31:0] first[NUM_PC][12], second[NUM_PC][12];
+    longint unsigned sre_before = sre_clocks[0].size() + sre_clocks[1].size();
+    read_counters(first);
+    reg_write(rsd_regs_ctrl(), 32'hffff_ffff, 4'b1110);
+    reg_expect(rsd_regs_ctrl(), ctrl_now, {"CTRL after a write without byte 0 ", when});
+    clocks(300);
+    read_counters(second);
+    for (int pc = 0; pc < NUM_PC; pc++)
+      for (int n = 0; n < 12; n++)
+        if (second[pc][n] < first[pc][n])
+          fail("ctrl", $sformatf("PC%0d counter %0d went from %0d to %0d after a CTRL write without byte 0 %s", pc, n,
+                                 first[pc][n], second[pc][n], when));
+    if (sre_clocks[0].size() + sre_clocks[1].size() != sre_before)
+      fail("ctrl", {"SRE after a CTRL write without byte 0 ", when});
+    reg_expect(rsd_regs_ctrl(), ctrl_now, {"CTRL 300 clocks after a write without byte 0 ", when});
   endtask
 
   task automatic test_registers();
@@ -821,6 +1068,19 @@ module rsd_ctrl_tests #(
     reg_write(rsd_regs_table(20), table_words[20]);
     reg_write(rsd_regs_update_interval(), 32'h0);
 
+    // EVERY LANE OF EVERY WRITABLE REGISTER
+    foreach (locked[i]) strobe_lanes(locked[i]);
+    foreach (policy[i]) strobe_lanes(policy[i]);
+    for (int n = 0; n < rsd_regs_table_depth(); n++)
+      strobe_lanes('{rsd_regs_table(n), 32'hc0ff_ffff, table_words[n], $sformatf("TABLE%0d", n)});
+
+    // A CTRL write without byte 0 starts nothing and leaves the lock open.
+    ctrl_without_byte0(32'h8, "before INIT_START");
+    reg_expect(rsd_regs_status(), 32'h0, "STATUS after a CTRL write without byte 0");
+    reg_write(rsd_regs_timing(rsd_regs_timing_index(0)), 32'd13);
+    reg_expect(rsd_regs_timing(rsd_regs_timing_index(0)), 32'd13, "tRCD after a CTRL write without byte 0");
+    reg_write(rsd_regs_timing(rsd_regs_timing_index(0)), 32'(TIMING_RESET[0]));
+
     // READ-ONLY AND UNMAPPED
     reg_write(rsd_regs_status(), 32'hffff_ffff, 4'hf, 1);
     reg_write(rsd_regs_decode_addr(), 32'hffff_ffff, 4'hf, 1);
@@ -877,9 +1137,34 @@ module rsd_ctrl_tests #(
       end
     join
 
+    // CTRL without byte 0 after READY, with the counters running
+    ctrl_without_byte0(32'h9, "after READY");
+
     // ERROR W1C AND IRQ
+    // Three sticky bits: a decode error, an update held past 1 us and a request past a short age cap.
     tb_top.u_axi.read(8'd9, 32'(NUM_SIDS) << 30, 0, 7, INCR);
     wait_idle();
+    tb_top.u_phy.phy_update(UPDATE_HOLD_MAX + 40, 0, 1);
+    reg_write(rsd_regs_age_cap(), 32'd16);
+    random_traffic(200, 2, 50);
+    wait_idle();
+    reg_write(rsd_regs_age_cap(), 32'd4096);
+    begin
+      logic [31:0] sticky = rsd_regs_error_decode() | rsd_regs_error_update_long() | rsd_regs_error_age_cap();
+      logic [31:0] seen;
+      reg_read(rsd_regs_error(), seen);
+      if ((seen & sticky) != sticky) fail("ctrl", $sformatf("ERROR %08x, expected bits %08x set", seen, sticky));
+      for (int strobes = 0; strobes < 16; strobes++) begin
+        if (strobes[0]) continue;
+        reg_write(rsd_regs_error(), 32'hffff_ffff, 4'(strobes));
+        reg_expect(rsd_regs_error(), seen, $sformatf("ERROR after writing ones with strobes %b", 4'(strobes)));
+      end
+      reg_write(rsd_regs_error(), 32'h0, 4'b0001);
+      reg_expect(rsd_regs_error(), seen, "ERROR after writing zero to byte 0");
+      reg_write(rsd_regs_error(), rsd_regs_error_update_long() | rsd_regs_error_age_cap(), 4'b0001);
+      reg_expect(rsd_regs_error(), seen & ~(rsd_regs_error_update_long() | rsd_regs_error_age_cap()),
+                 "ERROR after clearing UPDATE_LONG and AGE_CAP");
+    end
     reg_read(rsd_regs_error(), data);
     if (!(data & rsd_regs_error_decode())) fail("ctrl", $sformatf("ERROR %08x after a decode error", data));
     reg_expect(rsd_regs_decode_addr(), 32'(NUM_SIDS) << 30, "DECODE_ADDR");
@@ -902,6 +1187,58 @@ module rsd_ctrl_tests #(
     clocks(2);
     if (tb_top.irq !== 1'b0) fail("ctrl", "irq high after the error was cleared");
     require_checked(10000);
+
+    // PROGRAMMED TIMING SETS
+    // The first set puts tRC below tRAS plus tRP and the same-group limits below their other-group partners.
+    // The second has a long tRC, a tFAW that holds ACTs back and limits of 0 and 1 slot. Register order: tRCD,
+    // tRP, tRAS, tRC, tRRDS, tRRDL, tFAW, tCCDL, tRTP, RD to WR, WR to RD other and same group, WR to PRE,
+    // tRFCpb, tRFCab, tRREFD, tXS, tCKESR, tMRD, tREFI.
+    timing_set('{20, 17, 45, 30, 5, 3, 9, 3, 9, 13, 9, 6, 25, 150, 300, 11, 300, 20, 16, 2600},
+               rsd_regs_policy_closed(), "set 1");
+    timing_set('{3, 5, 8, 70, 0, 1, 40, 0, 1, 2, 1, 2, 5, 60, 100, 0, 90, 2, 1, 1200}, rsd_regs_policy_open(),
+               "set 2");
+  endtask
+
+  // Row conflicts on one bank of each PC, reads and writes
+  task automatic conflict_stream(input int count);
+    for (int i = 0; i < count; i++) begin
+      logic [31:0] address = chunk_address(0, i % 2, 1, 2, 600 + (i / 2) % 4, $urandom_range(7));
+      if (i % 3 == 0) write_chunk(40 + i % 8, address);
+      else read_chunk(i % 8, address);
+      while (tb_top.u_axi.pending() > 16) @(posedge tb_top.clk);
+    end
+  endtask
+
+  // A reset, a timing set written before INIT_START, traffic under the given row policy and one self-refresh.
+  // The device models check every limit at the value the test wrote.
+  task automatic timing_set(input int values[20], input int policy, input string what);
+    longint checked_before;
+    wait_idle();
+    reset_async(4);
+    release_reset();
+    for (int n = 0; n < 20; n++) reg_write(rsd_regs_timing(rsd_regs_timing_index(n)), values[n]);
+    for (int n = 0; n < 20; n++)
+      reg_expect(rsd_regs_timing(rsd_regs_timing_index(n)), values[n], $sformatf("%s timing %0d", what, n));
+    reg_write(rsd_regs_ctrl(), 32'(policy) << rsd_regs_ctrl_policy_shift());
+    init_and_wait();
+    checked_before = rsd_model_checked_bytes();
+    fork
+      random_traffic(600, 14, 50);
+      conflict_stream(300);
+    join
+    wait_idle();
+    reg_write(rsd_regs_ctrl(), (32'(policy) << rsd_regs_ctrl_policy_shift()) | 32'h1 | rsd_regs_ctrl_sr_req());
+    wait_self_refresh(1, 20000, {what, " SR_REQ"});
+    clocks(100);
+    reg_write(rsd_regs_ctrl(), (32'(policy) << rsd_regs_ctrl_policy_shift()) | 32'h1);
+    wait_self_refresh(0, 5000, {what, " SR_REQ cleared"});
+    random_traffic(200, 14, 50);
+    conflict_stream(60);
+    wait_idle();
+    expect_errors_clear(rsd_regs_error_debt_limit(), {"after timing ", what});
+    if (rsd_model_checked_bytes() < checked_before + 20000)
+      fail("ctrl", $sformatf("%s: only %0d read bytes checked", what, rsd_model_checked_bytes() - checked_before));
+    note("ctrl", $sformatf("%s: %0d read bytes checked", what, rsd_model_checked_bytes() - checked_before));
   endtask
 
   // PHY UPDATE
@@ -1095,6 +1432,98 @@ module rsd_ctrl_tests #(
     require_checked(100000);
   endtask
 
+  // REFRESH RATE STEP
+  // Open-page row hits on every bank of both PCs keep the rows open, so refresh is postponed until it is forced.
+  // The sensor steps from 1x to 4x late in an interval, when the banks sit just below the forced level, which
+  // gives one tick at once. The device models count the debt from the commands and the tick rule, and check
+  // that each REFpb goes to the bank of highest debt among those that could take one.
+  function automatic logic [31:0] bank_row_chunk(input int pc, input int bank, input int chunk_col);
+    return chunk_address(bank / 16, pc, (bank / 4) % 4, bank % 4, 700 + bank, chunk_col);
+  endfunction
+
+  task automatic every_bank_hits();
+    int k = 0;
+    forever begin
+      int pc = k % 2;
+      int bank = (k / 2) % NUM_BANKS;
+      logic [31:0] address = bank_row_chunk(pc, bank, $urandom_range(7));
+      if ($urandom_range(9) < 8) read_chunk(k % 16, address);
+      else write_chunk(16 + k % 16, address);
+      k++;
+      while (tb_top.u_axi.pending() > 32) @(posedge tb_top.clk);
+    end
+  endtask
+
+  function automatic int device_clocks_to_tick(input int pc);
+    return (pc == 0) ? int'(tb_top.u_phy.g_pc[0].u_dev.device.clocks_to_tick($time)) :
+        int'(tb_top.u_phy.g_pc[1].u_dev.device.clocks_to_tick($time));
+  endfunction
+
+  function automatic void order_check(input bit enable);
+    tb_top.u_phy.g_pc[0].u_dev.device.order_check = enable;
+    tb_top.u_phy.g_pc[1].u_dev.device.order_check = enable;
+  endfunction
+
+  function automatic longint unsigned orders_checked();
+    return tb_top.u_phy.g_pc[0].u_dev.device.order_checked + tb_top.u_phy.g_pc[1].u_dev.device.order_checked;
+  endfunction
+
+  // Step the sensor when the device's interval has at most margin clocks to run.
+  task automatic late_step(input int temperature, input int rate, input int margin, input string what);
+    logic [31:0] status;
+    int waited = 0;
+    while (device_clocks_to_tick(0) > margin && waited < 20000) begin
+      @(posedge tb_top.clk);
+      waited++;
+    end
+    $display("MEASURE refresh_step %s at %0d clocks before the tick, debt %0d..%0d", what, device_clocks_to_tick(0),
+             debt_min, debt_max);
+    tb_top.temperature = 8'(temperature);
+    tb_top.u_phy.set_refresh_rate(rate);
+    clocks(8);
+    reg_read(rsd_regs_status(), status);
+    for (int pc = 0; pc < NUM_PC; pc++)
+      if (rate_of(status, pc) != ((rate == 4) ? 2 : (rate == 2) ? 1 : 0))
+        fail("ctrl", $sformatf("%s: PC%0d rate field %0d after the step", what, pc, rate_of(status, pc)));
+  endtask
+
+  task automatic test_refresh_step();
+    logic [31:0] ages;
+    start();
+    reg_write(rsd_regs_ctrl(), 32'h1 | (32'(rsd_regs_policy_open()) << rsd_regs_ctrl_policy_shift()));
+    debt_watch = 1;
+    clear_monitor();
+    order_check(1);
+    fork
+      every_bank_hits();
+      begin
+        // Postponed refresh at 1x, then two late steps to 4x with a return to 1x between them
+        clocks(6 * TREFI_CLOCKS);
+        late_step(96, 4, 40, "1x to 4x");
+        clocks(12 * TREFI_CLOCKS / 4);
+        tb_top.temperature = 8'd80;
+        tb_top.u_phy.set_refresh_rate(1);
+        clocks(5 * TREFI_CLOCKS);
+        late_step(86, 2, 20, "1x to 2x");
+        clocks(TREFI_CLOCKS / 2 - 200);
+        late_step(97, 4, 10, "2x to 4x");
+        clocks(8 * TREFI_CLOCKS / 4);
+      end
+    join_any
+    disable fork;
+    wait_idle();
+    order_check(0);
+    report_debt("refresh_step");
+    $display("MEASURE refresh_step refpb %0d/%0d refab %0d/%0d orders_checked %0d", row_count[0][CMD_REFPB],
+             row_count[1][CMD_REFPB], row_count[0][CMD_REFAB], row_count[1][CMD_REFAB], orders_checked());
+    if (orders_checked() < 100) fail("ctrl", $sformatf("only %0d REFpb orders checked", orders_checked()));
+    expect_errors_clear(rsd_regs_error_debt_limit(), "after the rate steps");
+    reg_read(rsd_regs_error(), ages);
+    $display("MEASURE refresh_step age_cap_error %0d", (ages & rsd_regs_error_age_cap()) != 0);
+    debt_watch = 0;
+    require_checked(100000);
+  endtask
+
   // REFRESH FORCED ON A ROW-HIT STREAM
   task automatic test_refresh_forced_hit();
     int ticks = 24;
@@ -1180,10 +1609,6 @@ module rsd_ctrl_tests #(
         continue;
       end
       if (!device_in_self_refresh(pc)) fail("ctrl", $sformatf("%s: PC%0d device not in self-refresh", what, pc));
-      for (int bank = 0; bank < NUM_BANKS; bank++)
-        if (tb_top.u_phy.refresh_debt(pc, bank) > 0)
-          fail("ctrl", $sformatf("%s: PC%0d bank %0d entered self-refresh with debt %0d", what, pc, bank,
-                                 tb_top.u_phy.refresh_debt(pc, bank)));
     end
   endtask
 
@@ -1210,11 +1635,20 @@ module rsd_ctrl_tests #(
     return NEVER;
   endfunction
 
+  // The device models check the debt at each SRE, and the port monitor checks that no SRE follows a request by
+  // fewer than D clocks.
+  function automatic void sr_checks(input bit enable);
+    sr_watch = enable;
+    tb_top.u_phy.g_pc[0].u_dev.device.entry_check = enable;
+    tb_top.u_phy.g_pc[1].u_dev.device.entry_check = enable;
+  endfunction
+
   task automatic test_self_refresh();
     logic [31:0] base = chunk_address(0, 0, 0, 0, 500, 0);
     longint unsigned mark, idle_from, sre_clock;
     log_rows = 1;
     start();
+    sr_checks(1);
     debt_watch = 1;
     clear_monitor();
 
@@ -1278,6 +1712,274 @@ module rsd_ctrl_tests #(
     debt_watch = 0;
     log_rows = 0;
     require_checked(50000);
+  endtask
+
+  // SELF-REFRESH RULES
+  function automatic longint unsigned sre_after(input int pc, input longint unsigned from_clock);
+    foreach (sre_clocks[pc][i]) if (sre_clocks[pc][i] >= from_clock) return sre_clocks[pc][i];
+    return NEVER;
+  endfunction
+
+  function automatic longint unsigned srx_after(input int pc, input longint unsigned from_clock);
+    foreach (srx_clocks[pc][i]) if (srx_clocks[pc][i] >= from_clock) return srx_clocks[pc][i];
+    return NEVER;
+  endfunction
+
+  function automatic longint unsigned first_request_after(input longint unsigned from_clock);
+    foreach (request_clocks[i]) if (request_clocks[i] >= from_clock) return request_clocks[i];
+    return NEVER;
+  endfunction
+
+  task automatic wait_sre(input int pc, input longint unsigned from_clock, input int timeout);
+    longint unsigned deadline = cycle + timeout;
+    while (sre_after(pc, from_clock) == NEVER && cycle < deadline) @(posedge tb_top.clk);
+  endtask
+
+  task automatic pc_chunks(input int pc, input int count, input int row);
+    for (int i = 0; i < count; i++) begin
+      logic [31:0] address = chunk_address(0, pc, i % 4, (i / 4) % 4, row, i % 8);
+      write_chunk(48 + i % 8, address);
+      read_chunk(56 + i % 8, address);
+    end
+  endtask
+
+  task automatic test_sr_rules();
+    logic [31:0] open_ctrl = 32'h1 | (32'(rsd_regs_policy_open()) << rsd_regs_ctrl_policy_shift());
+    longint unsigned mark, busy, sre, srx;
+    int in_entry = 0, cancelled = 0, in_txs = 0;
+    log_rows = 1;
+    start();
+    sr_checks(1);
+    debt_watch = 1;
+    clear_monitor();
+    random_traffic(300, 16, 40);
+    wait_idle();
+
+    // SOFTWARE REQUEST
+    // Both PCs enter. Requests of PC1 wake PC1 alone, and PC1 enters again once idle because SR_REQ stays set.
+    mark = cycle;
+    reg_write(rsd_regs_ctrl(), 32'h9 | rsd_regs_ctrl_sr_req());
+    wait_self_refresh(1, 20000, "SR_REQ");
+    check_entry(mark, "SR_REQ");
+    clocks(400);
+    mark = cycle;
+    pc_chunks(1, 8, 801);
+    wait_idle();
+    if (srx_after(1, mark) == NEVER) fail("ctrl", "PC1 issued no SRX for requests of its own");
+    if (srx_after(0, mark) != NEVER) fail("ctrl", "PC0 left self-refresh for requests of PC1");
+    wait_sre(1, srx_after(1, mark), 5000);
+    if (sre_after(1, srx_after(1, mark)) == NEVER) fail("ctrl", "PC1 did not enter again with SR_REQ set");
+    mark = cycle;
+    pc_chunks(0, 4, 802);
+    wait_idle();
+    if (srx_after(0, mark) == NEVER) fail("ctrl", "PC0 issued no SRX for requests of its own");
+
+    // REQUESTS DURING TXS
+    // After each SRX a request arrives a swept number of clocks later, most of them inside tXS.
+    for (int round = 0; round < 6; round++) begin
+      wait_sre(0, mark, 5000);
+      clocks(100);
+      mark = cycle;
+      pc_chunks(0, 1, 803 + round);
+      while (srx_after(0, mark) == NEVER && cycle < mark + 2000) @(posedge tb_top.clk);
+      srx = srx_after(0, mark);
+      if (srx == NEVER) begin
+        fail("ctrl", $sformatf("tXS round %0d: no SRX", round));
+        break;
+      end
+      clocks(5 + 30 * round);
+      if (cycle < srx + timing_clocks(16)) in_txs++;
+      pc_chunks(0, 2, 810 + round);
+      wait_idle();
+      mark = cycle;
+    end
+    reg_write(rsd_regs_ctrl(), 32'h9);
+    wait_self_refresh(0, 5000, "SR_REQ cleared");
+    random_traffic(100, 16, 50);
+    wait_idle();
+
+    // IDLE TIMEOUT
+    // The idle count restarts while any request is outstanding or a column of the PC is pending.
+    reg_write(rsd_regs_sr_idle(), 400);
+    random_traffic(100, 16, 50);
+    wait_idle();
+    mark = cycle;
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      wait_sre(pc, mark, 8000);
+      sre = sre_after(pc, mark);
+      busy = (last_busy_clock > last_column_clock[pc]) ? last_busy_clock : last_column_clock[pc];
+      if (sre == NEVER) fail("ctrl", $sformatf("PC%0d no SRE within 8000 clocks with SR_IDLE 400", pc));
+      else if (sre < busy + 400)
+        fail("ctrl", $sformatf("PC%0d SRE %0d clocks after its last busy clock, SR_IDLE 400", pc, sre - busy));
+      else $display("MEASURE sr_rules PC%0d idle SRE %0d clocks after the last busy clock", pc, sre - busy);
+    end
+    pc_chunks(0, 4, 820);
+    pc_chunks(1, 4, 820);
+    wait_idle();
+    reg_write(rsd_regs_sr_idle(), 0);
+    clocks(50);
+
+    // REQUESTS DURING ENTRY
+    // Open-page traffic on every bank postpones refresh, so an entry that starts when the port goes idle has
+    // debt to pay. A request arrives a swept number of clocks into it and must cancel it.
+    reg_write(rsd_regs_ctrl(), open_ctrl);
+    for (int round = 0; round < 10; round++) begin
+      longint unsigned arrival;
+      int offset = 4 + round * 40;
+      fork
+        every_bank_hits();
+        clocks(800);
+      join_any
+      disable fork;
+      reg_write(rsd_regs_ctrl(), open_ctrl | rsd_regs_ctrl_sr_req());
+      wait_idle();
+      busy = last_busy_clock;
+      if (cycle < busy + offset) clocks(int'(busy + offset - cycle));
+      mark = cycle;
+      read_chunk(1, bank_row_chunk(round % 2, round % NUM_BANKS, 1));
+      while (first_request_after(mark) == NEVER && cycle < mark + 100) @(posedge tb_top.clk);
+      arrival = first_request_after(mark);
+      wait_idle();
+      sre = sre_after(round % 2, busy);
+      if (sre == NEVER || sre > arrival) begin
+        in_entry++;
+        if (sre == NEVER || sre > last_busy_clock) cancelled++;
+      end
+      note("ctrl", $sformatf("entry round %0d: request %0d clocks after idle, SRE %0d", round, arrival - busy,
+                             (sre == NEVER) ? -1 : longint'(sre - busy)));
+      reg_write(rsd_regs_ctrl(), open_ctrl);
+      clocks(20);
+      if (sre != NEVER) wait_self_refresh(0, 5000, "SR_REQ cleared after an entry round");
+    end
+    $display("MEASURE sr_rules in_entry %0d cancelled %0d in_txs %0d late_sre %0d", in_entry, cancelled, in_txs,
+             sre_late);
+    if (in_entry == 0) fail("ctrl", "no request arrived during a self-refresh entry");
+    if (in_txs == 0) fail("ctrl", "no request arrived inside tXS");
+    report_debt("sr_rules");
+    expect_errors_clear(rsd_regs_error_debt_limit(), "after the self-refresh rules");
+    sr_checks(0);
+    debt_watch = 0;
+    log_rows = 0;
+    require_checked(20000);
+  endtask
+
+  // RESET IN EACH STATE
+  // A reset during the initialization table, during a PHY update and a controller update, during a self-refresh
+  // entry and inside tXS after an SRX. Requests wait on the port across each reset, APB reads go out in the first
+  // clock after it, and the table runs again with its exact spacing.
+  // The debt check is off from the reset to READY, because the two REFab of the default table can take a bank
+  // that the device still counts as pulled in below -8.
+  task automatic reset_then_init(input string what);
+    logic [31:0] words[$];
+    reset_async(4);
+    tb_top.u_phy.set_refresh_check(0);
+    for (int i = 0; i < 3; i++) begin
+      read_chunk(i, random_chunk(17));
+      write_chunk(8 + i, random_chunk(17));
+    end
+    release_reset();
+    reg_expect(rsd_regs_config(), config_value(), {"CONFIG in the first clock after a reset ", what});
+    reg_expect(rsd_regs_status(), 32'h0, {"STATUS after a reset ", what});
+    reg_expect(rsd_regs_ctrl(), 32'h8, {"CTRL after a reset ", what});
+    if (tb_top.phy_update_ack !== 1'b0 || tb_top.ctrl_update_req !== 1'b0)
+      fail("ctrl", {"update handshake still set after a reset ", what});
+    clocks(100);
+    if (axi_ready_clock != NEVER) fail("ctrl", {"AXI ready before INIT_START after a reset ", what});
+    for (int n = 0; n < 12; n++) begin
+      logic [31:0] word;
+      reg_read(rsd_regs_table(n), word);
+      words.push_back(word);
+    end
+    row_log.delete();
+    init_and_wait();
+    tb_top.u_phy.set_refresh_check(1);
+    check_table(words, {"table after a reset ", what}, 0);
+    wait_idle();
+    random_traffic(200, 17, 50);
+    wait_idle();
+  endtask
+
+  task automatic test_reset_states();
+    logic [31:0] data;
+    log_rows = 1;
+    start();
+    random_traffic(200, 17, 50);
+    wait_idle();
+
+    // DURING THE TABLE
+    reset_async(4);
+    release_reset();
+    clocks(4);
+    reg_write(rsd_regs_ctrl(), 32'h9);
+    clocks(200);
+    reg_read(rsd_regs_status(), data);
+    if (!(data & rsd_regs_status_init_busy())) fail("ctrl", $sformatf("STATUS %08x 200 clocks into the table", data));
+    reset_then_init("during the table");
+
+    // DURING A PHY UPDATE
+    fork
+      forever random_traffic(50, 17, 50);
+      begin
+        clocks(300);
+        tb_top.u_phy.phy_update_req <= 1'b1;
+        while (!tb_top.phy_update_ack) @(posedge tb_top.clk);
+        clocks(20);
+      end
+    join_any
+    disable fork;
+    tb_top.u_phy.phy_update_req <= 1'b0;
+    reset_then_init("during a PHY update");
+
+    // DURING A CONTROLLER UPDATE
+    tb_top.u_phy.ctrl_update_delay = 300;
+    reg_write(rsd_regs_update_interval(), 200);
+    fork
+      forever random_traffic(50, 17, 50);
+      begin
+        while (!tb_top.ctrl_update_req) @(posedge tb_top.clk);
+        clocks(30);
+      end
+    join_any
+    disable fork;
+    reset_then_init("during a controller update");
+    tb_top.u_phy.ctrl_update_delay = 8;
+    clocks(1000);
+    if (tb_top.ctrl_update_req) fail("ctrl", "controller update after a reset cleared UPDATE_INTERVAL");
+
+    // DURING A SELF-REFRESH ENTRY
+    reg_write(rsd_regs_ctrl(), 32'h1 | (32'(rsd_regs_policy_open()) << rsd_regs_ctrl_policy_shift()));
+    fork
+      every_bank_hits();
+      clocks(1500);
+    join_any
+    disable fork;
+    reg_write(rsd_regs_ctrl(), 32'h1 | rsd_regs_ctrl_sr_req() | (32'(rsd_regs_policy_open()) << rsd_regs_ctrl_policy_shift()));
+    begin
+      longint unsigned mark = cycle;
+      longint unsigned refreshes;
+      wait_idle();
+      refreshes = row_count[0][CMD_REFPB] + row_count[0][CMD_REFAB] + row_count[0][CMD_PREA];
+      while (row_count[0][CMD_REFPB] + row_count[0][CMD_REFAB] + row_count[0][CMD_PREA] == refreshes &&
+             cycle < mark + 2000) @(posedge tb_top.clk);
+      if (sre_after(0, mark) != NEVER || sre_after(1, mark) != NEVER)
+        fail("ctrl", "SRE already out, so the reset did not land in the entry");
+    end
+    reset_then_init("during a self-refresh entry");
+
+    // INSIDE TXS AFTER AN SRX
+    begin
+      longint unsigned mark = cycle;
+      reg_write(rsd_regs_ctrl(), 32'h9 | rsd_regs_ctrl_sr_req());
+      wait_self_refresh(1, 20000, "SR_REQ before the tXS reset");
+      mark = cycle;
+      reg_write(rsd_regs_ctrl(), 32'h9);
+      while (srx_after(0, mark) == NEVER && cycle < mark + 2000) @(posedge tb_top.clk);
+      clocks(20);
+    end
+    reset_then_init("inside tXS");
+    expect_errors_clear(rsd_regs_error_debt_limit(), "after the resets");
+    log_rows = 0;
+    require_checked(5000);
   endtask
 
   // RESET DURING SELF-REFRESH
@@ -1540,7 +2242,8 @@ module rsd_ctrl_tests #(
   function automatic bit owns(input string name);
     case (name)
       "init_default", "init_table", "registers", "update_phy", "update_ctrl", "refresh_hot", "refresh_forced_hit",
-      "self_refresh", "reset_sr", "reset_full", "counters":
+      "self_refresh", "reset_sr", "reset_full", "counters", "init_skew", "refresh_step", "sr_rules",
+      "reset_states":
       return 1;
       default: return 0;
     endcase
@@ -1560,6 +2263,10 @@ module rsd_ctrl_tests #(
       "reset_sr": test_reset_sr();
       "reset_full": test_reset_full();
       "counters": test_counters();
+      "init_skew": test_init_skew();
+      "refresh_step": test_refresh_step();
+      "sr_rules": test_sr_rules();
+      "reset_states": test_reset_states();
       default: fail("ctrl", {"unknown test ", name});
     endcase
   endtask
