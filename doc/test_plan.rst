@@ -85,6 +85,10 @@ reset_states    Reset during the table, a PHY update, a     APB in the first clo
                 the port across each reset                  reset, data of the requests accepted at READY
 =============== =========================================== ==================================================
 
+init_skew and reset_states switch the device model's debt check off from each reset to READY. The controller
+forgets pulled-in refresh at a reset, and the REFab entries of the table can take a bank that the device still
+counts as pulled in below -8. The check is on again from READY.
+
 refresh_step reports the age-cap error bit without failing on it, because the test aims at the debt bound and
 the age cap has tests of its own.
 

@@ -1954,14 +1954,20 @@ module rsd_ctrl_tests #(
     join_any
     disable fork;
     reg_write(rsd_regs_ctrl(), 32'h1 | rsd_regs_ctrl_sr_req() | (32'(rsd_regs_policy_open()) << rsd_regs_ctrl_policy_shift()));
+    // The reset lands with the first command of the entry on either PC, before any SRE.
     begin
       longint unsigned mark = cycle;
-      longint unsigned refreshes;
-      wait_idle();
-      refreshes = row_count[0][CMD_REFPB] + row_count[0][CMD_REFAB] + row_count[0][CMD_PREA];
-      while (row_count[0][CMD_REFPB] + row_count[0][CMD_REFAB] + row_count[0][CMD_PREA] == refreshes &&
-             cycle < mark + 2000) @(posedge tb_top.clk);
-      if (sre_after(0, mark) != NEVER || sre_after(1, mark) != NEVER)
+      bit started = 0;
+      while (!(outstanding == 0 && tb_top.u_axi.pending() == 0) && cycle < mark + 5000) @(posedge tb_top.clk);
+      mark = cycle;
+      while (!started && cycle < mark + 2000) begin
+        @(posedge tb_top.clk);
+        #1;
+        started = |tb_top.phy_row_valid;
+      end
+      if (sre_after(0, mark) != NEVER || sre_after(1, mark) != NEVER ||
+          (tb_top.phy_row_valid[0] && int'(tb_top.phy_row_cmd[2:0]) == CMD_SRE) ||
+          (tb_top.phy_row_valid[1] && int'(tb_top.phy_row_cmd[5:3]) == CMD_SRE))
         fail("ctrl", "SRE already out, so the reset did not land in the entry");
     end
     reset_then_init("during a self-refresh entry");
