@@ -89,6 +89,10 @@ init_skew and reset_states switch the device model's debt check off from each re
 forgets pulled-in refresh at a reset, and the REFab entries of the table can take a bank that the device still
 counts as pulled in below -8. The check is on again from READY.
 
+The register checks of registers before INIT_START take far longer than the two refresh intervals that software
+has to end the table after a reset. The test keeps the device model's debt check off during them, and then
+resets the block and the DRAM model before it sets INIT_START.
+
 refresh_step reports the age-cap error bit without failing on it, because the test aims at the debt bound and
 the age cap has tests of its own.
 

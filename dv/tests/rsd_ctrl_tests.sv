@@ -1003,6 +1003,7 @@ module rsd_ctrl_tests #(
     policy_registers(policy);
     tb_top.temperature = 8'd45;
     power_on();
+    tb_top.u_phy.set_refresh_check(0);
 
     // RESET VALUES
     reg_expect(rsd_regs_ctrl(), 32'h8, "CTRL");
@@ -1098,6 +1099,12 @@ module rsd_ctrl_tests #(
     reg_expect(rsd_regs_rmw_reserve(), 32'd2, "RMW_RESERVE after a write of zero");
 
     // AFTER INIT_START, WITH TRAFFIC
+    // Software must end the table within two refresh intervals of the reset's release, and the checks above take
+    // far longer. The device's debt check is off during them, and the block and the DRAM are reset here.
+    reset_async(4);
+    device_power_up();
+    release_reset();
+    tb_top.u_phy.set_refresh_check(1);
     init_and_wait();
     reg_expect(rsd_regs_ctrl(), 32'h9, "CTRL after INIT_START");
     fork
