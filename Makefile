@@ -5,14 +5,15 @@ SHELL := /bin/bash
 
 # Jobs run in parallel and their output is kept whole, so CI logs stay readable.
 JOBS ?= $(shell nproc)
-VERILATOR_JOBS ?= 2
+VERILATOR_JOBS ?=
+VERILATOR_FLAGS ?=
 MAKEFLAGS += -j$(JOBS) --output-sync=target --no-print-directory
 
 BUILD := build
 RTL_LIST := rtl/rsd_hbmc.f
 TB_LIST := dv/tb/tb.f
 TESTS_LIST := dv/tests/tests.list
-TEST_LISTS := $(TESTS_LIST) dv/tests/ctrl_tests.list dv/tests/cases/cases.list
+TEST_LISTS := $(TESTS_LIST) dv/tests/ctrl_tests.list dv/tests/cases/cases.list dv/tests/sweep.list
 BIND_FILES = $(sort $(wildcard dv/bind/*.sv))
 CMODEL_FILES = $(sort $(wildcard dv/cmodel/*.c))
 MACRO_MODELS := $(sort $(wildcard dv/models/fakeregfile_*.v))
@@ -21,8 +22,8 @@ FORMAL_JOBS := $(sort $(wildcard dv/formal/*.sby))
 SOURCES = $(shell find rtl dv/tb dv/bind dv/cmodel dv/models dv/tests -type f 2>/dev/null)
 
 TEST_TIMEOUT ?= 1200
-MUTANT_PARALLEL ?= 1
-MUTANT_CI_PARALLEL ?= 4
+MUTANT_PARALLEL ?= auto
+MUTANT_CI_PARALLEL ?= auto
 MUTANT_TIMEOUT ?= 900
 MUTANT_SIM_TIMEOUT ?= 120
 ASAP7_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,fakeregfile_32x46.lib fakeregfile_64x64.lib fakeregfile_128x64.lib)
@@ -30,7 +31,7 @@ ASAP7_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,fakeregfile_32x
 # SHIPPED BUILDS
 # A build is NUM_BANKS_QUEUE_DEPTH. Units that take either parameter are also
 # linted alone at the formal size of 4 banks and 4 entries.
-BUILDS := 16_8 16_32 32_8 32_32 48_8 48_32
+BUILDS := 16_8 16_32 32_8 32_16 32_32 48_8 48_32
 MACRO_BUILDS := 16_8 48_32
 ELAB_BUILDS := 48_32 16_8
 RTL_FILES = $(shell grep -E '\.v$$' $(RTL_LIST) 2>/dev/null)
@@ -100,12 +101,11 @@ lint-format: $(RTL_LIST) FORCE
 	done; [ $$status -eq 0 ] || echo "fix with: verible-verilog-format --inplace FILE"; exit $$status
 
 # ELABORATION
-# The full-size design needs several gigabytes in Yosys, so the runs go one at a time, and the macro
-# mapping is elaborated at the small size only (make synth maps the full size).
+# The full-size run holds about 7 GB in Yosys and the small runs under 1 GB, so they run side by side.
+# The macro mapping is elaborated at the small size only (make synth maps the full size).
 ELAB_TARGETS := $(foreach b,$(ELAB_BUILDS),elab-$(b)) elab-macros-16_8
 
-elab: $(RTL_LIST)
-	@$(MAKE) -j1 $(ELAB_TARGETS)
+elab: $(RTL_LIST) $(ELAB_TARGETS)
 	@echo "elab passed: $(words $(ELAB_TARGETS)) builds"
 
 elab-%: $(RTL_LIST) FORCE
@@ -137,16 +137,22 @@ TEST_RESULTS := $(foreach s,$(TEST_SPECS),$(BUILD)/tests/line$(call spec,$(s),1)
 UNIT_RESULTS := $(foreach d,$(UNIT_DIRS),$(BUILD)/tests/unit_$(notdir $(d)).result)
 TB_FILES = $(BIND_FILES) -f $(TB_LIST) $(CMODEL_FILES)
 
-# One model per configuration, each built in its own folder. The C++ compile of a model takes
-# VERILATOR_JOBS jobs and not the job slots of this make, because each compile of the 48-bank model
-# needs several gigabytes.
-$(BUILD)/tb_%/Vtb_top: $(RTL_LIST) $(TB_LIST) $(SOURCES)
+# One model per configuration, each built in its own folder. Verilator only writes the C++, and its
+# makefile runs as part of this make, so the compile jobs of every model share the job slots of JOBS.
+# VERILATOR_JOBS, when set, gives each model its own count of jobs instead. The RTL is compiled at -O1,
+# the code that runs once at -O0, and the test tasks at -O0 as well (dv/tb/tb_build.mk says why).
+TB_BUILD_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 -f $(CURDIR)/dv/tb/tb_build.mk
+
+$(BUILD)/tb_%/Vtb_top: $(RTL_LIST) $(TB_LIST) $(SOURCES) dv/tb/tb_build.mk
 	@mkdir -p $(@D)
 	@echo "building testbench $*"
-	@MAKEFLAGS= verilator --binary --timing --assert -Wno-fatal -j $(VERILATOR_JOBS) --top-module tb_top \
-	  -Irtl/include --timescale 1ps/1ps -f $(RTL_LIST) $(TB_FILES) -CFLAGS -O1 \
+	@verilator --cc --exe --main --timing --assert -Wno-fatal --top-module tb_top $(VERILATOR_FLAGS) \
+	  -Irtl/include --timescale 1ps/1ps -f $(RTL_LIST) $(TB_FILES) \
 	  +define+RSD_NUM_BANKS=$(call banks,$*) +define+RSD_QUEUE_DEPTH=$(call depth,$*) \
 	  --Mdir $(@D) > $(@D)/build.log 2>&1 \
+	  || { tail -60 $(@D)/build.log; echo "ERROR: testbench $* failed to build, see $(@D)/build.log" >&2; exit 1; }
+	+@$(MAKE) -C $(@D) -f Vtb_top.mk $(if $(VERILATOR_JOBS),-j$(VERILATOR_JOBS)) $(TB_BUILD_FLAGS) \
+	  >> $(@D)/build.log 2>&1 \
 	  || { tail -60 $(@D)/build.log; echo "ERROR: testbench $* failed to build, see $(@D)/build.log" >&2; exit 1; }
 
 # A test passes only when it exits 0 and prints its pass line. A wall-clock
@@ -169,7 +175,7 @@ endef
 define bad_line_rule
 $(BUILD)/tests/line$(call spec,$(1),1).result: FORCE
 	@mkdir -p $$(@D)
-	@echo "fail $(TESTS_LIST) line $(call spec,$(1),1) does not parse" > $$@
+	@echo "fail line $(call spec,$(1),1) of the test lists does not parse" > $$@
 endef
 
 $(foreach s,$(filter-out %:BAD,$(TEST_SPECS)),$(eval $(call test_rule,$(s))))
@@ -181,11 +187,13 @@ $(BUILD)/tests/unit_%.result: FORCE
 	  echo "pass unit $*" > $@; else echo "fail unit $*" > $@; \
 	  echo "unit $* failed, last lines of $(@:.result=.log):"; tail -20 $(@:.result=.log); fi
 
+# The summary ends with the plain "N passed, N failed" line. Failures of lines marked known are counted
+# on the line before it and do not fail the target.
 test: $(TEST_LISTS) $(UNIT_RESULTS) $(TEST_RESULTS)
 	@awk '{ print toupper($$1) "  " substr($$0, index($$0, " ") + 1) } \
 	  $$1 == "pass" || $$1 == "pass-known" { passed++ } $$1 == "fail" { failed++ } $$1 == "known" { known++ } \
-	  END { line = sprintf("%d passed, %d failed", passed, failed); \
-	    if (known) line = line sprintf(", %d known", known); print line; exit (failed > 0 || NR == 0) }' \
+	  END { printf "%d known %s, listed in the README\n", known, known == 1 ? "failure" : "failures"; \
+	    printf "%d passed, %d failed\n", passed, failed; exit (failed > 0 || NR == 0) }' \
 	  $(UNIT_RESULTS) $(TEST_RESULTS) /dev/null
 
 # MUTANTS
@@ -193,11 +201,11 @@ test: $(TEST_LISTS) $(UNIT_RESULTS) $(TEST_RESULTS)
 # units listed in dv/mutants/ci_units and fails unless each of them is killed or waived.
 mutants:
 	@python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --work $(BUILD)/mutants \
-	  --parallel $(MUTANT_PARALLEL) --jobs $(VERILATOR_JOBS) --results dv/mutants/results.rst
+	  --parallel $(MUTANT_PARALLEL) --jobs $(or $(VERILATOR_JOBS),2) --results dv/mutants/results.rst
 
 mutants-ci:
 	@python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --work $(BUILD)/mutants-ci \
-	  --units-file dv/mutants/ci_units --parallel $(MUTANT_CI_PARALLEL) --jobs $(VERILATOR_JOBS) \
+	  --units-file dv/mutants/ci_units --parallel $(MUTANT_CI_PARALLEL) --jobs $(or $(VERILATOR_JOBS),2) \
 	  --timeout $(MUTANT_TIMEOUT) --sim-timeout $(MUTANT_SIM_TIMEOUT) \
 	  --results $(BUILD)/mutants-ci/results.rst
 
@@ -239,7 +247,7 @@ COV_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
 $(COV)/tb_%/Vtb_top: $(RTL_LIST) $(TB_LIST) $(SOURCES) dv/coverage/coverage.vlt
 	@mkdir -p $(@D)
 	@echo "building coverage testbench $*"
-	@MAKEFLAGS= verilator --binary --timing --assert -Wno-fatal -j $(VERILATOR_JOBS) --top-module tb_top $(COV_FLAGS) \
+	@MAKEFLAGS= verilator --binary --timing --assert -Wno-fatal -j $(or $(VERILATOR_JOBS),2) --top-module tb_top $(COV_FLAGS) \
 	  -Irtl/include -f $(RTL_LIST) $(TB_FILES) -CFLAGS -O2 \
 	  +define+RSD_NUM_BANKS=$(call banks,$*) +define+RSD_QUEUE_DEPTH=$(call depth,$*) \
 	  --Mdir $(@D) > $(@D)/build.log 2>&1 \
