@@ -146,6 +146,18 @@ def mutant(row, work, timeout, jobs):
     return outcome
 
 
+def parallel_runs(jobs, gigabytes_per_job):
+    """Return how many builds of the given jobs fit the cores and the free memory."""
+    available = 0.0
+    with open("/proc/meminfo") as stream:
+        for line in stream:
+            if line.startswith("MemAvailable:"):
+                available = int(line.split()[1]) / 1024 / 1024
+    by_cores = (os.cpu_count() or 1) // jobs
+    by_memory = int(available // (jobs * gigabytes_per_job))
+    return max(1, min(by_cores, by_memory))
+
+
 def read_units(path):
     if not path.exists():
         sys.exit(f"error: {path} is missing")
@@ -199,10 +211,19 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per build")
     parser.add_argument("--sim-timeout", type=int, default=600,
                         help="wall-clock seconds per test run")
-    parser.add_argument("--parallel", type=int, default=1, help="mutants run at once")
+    parser.add_argument("--parallel", default="1",
+                        help="mutants run at once, or auto to fit the cores and the free memory")
     parser.add_argument("--jobs", type=int, default=2, help="build jobs per mutant")
+    parser.add_argument("--job-memory", type=float, default=2.0,
+                        help="gigabytes that one compile job may take, for --parallel auto")
     args = parser.parse_args()
     start = time.monotonic()
+    if args.parallel == "auto":
+        parallel = parallel_runs(args.jobs, args.job_memory)
+    elif args.parallel.isdigit() and int(args.parallel) > 0:
+        parallel = int(args.parallel)
+    else:
+        sys.exit(f"error: --parallel takes a positive count or auto, not {args.parallel}")
 
     table = pathlib.Path(args.table)
     if not table.exists():
@@ -231,7 +252,8 @@ def main():
     benches = {}
     for row in rows:
         benches.setdefault(bench_of(row["test"]), set()).add(row["test"])
-    with concurrent.futures.ThreadPoolExecutor(args.parallel) as pool:
+    print(f"{len(rows)} mutants, {parallel} at a time with {args.jobs} build jobs each", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(parallel) as pool:
         clean_jobs = [pool.submit(baseline, bench, sorted(tests), work, limits, args.jobs)
                       for bench, tests in sorted(benches.items())]
         mutant_jobs = {row["id"]: pool.submit(mutant, row, work, limits, args.jobs)
