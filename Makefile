@@ -216,16 +216,19 @@ model:
 	@$(MAKE) -C dv/model unfixed
 
 # FORMAL
-# Every job must end in PASS. A bounded proof states its depth in its .sby file.
-formal:
+# Every job must end in PASS. A bounded proof states its depth in its .sby file. The jobs run side by
+# side, and each leaves a result line, so a failing job does not stop the others.
+FORMAL_RESULTS := $(patsubst dv/formal/%.sby,$(BUILD)/formal/%.result,$(FORMAL_JOBS))
+
+formal: $(FORMAL_RESULTS)
 	@test -n "$(FORMAL_JOBS)" || { echo "ERROR: formal flow not ready, no job in dv/formal" >&2; exit 1; }
-	@mkdir -p $(BUILD)/formal
-	@status=0; for job in $(FORMAL_JOBS); do \
-	  name=$$(basename $$job .sby); \
-	  if sby -f -d $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1 \
-	    && grep -q '^PASS' $(BUILD)/formal/$$name/status; then echo "PASS formal $$name"; \
-	  else echo "FAIL formal $$name, see $(BUILD)/formal/$$name.log"; status=1; fi; \
-	done; exit $$status
+	@cat $(FORMAL_RESULTS); ! grep -q '^FAIL' $(FORMAL_RESULTS)
+
+$(BUILD)/formal/%.result: dv/formal/%.sby FORCE
+	@mkdir -p $(@D)
+	@if sby -f -d $(BUILD)/formal/$* $< > $(BUILD)/formal/$*.log 2>&1 \
+	  && grep -q '^PASS' $(BUILD)/formal/$*/status; then echo "PASS formal $*" > $@; \
+	else echo "FAIL formal $*, see $(BUILD)/formal/$*.log" > $@; fi
 
 # COVERAGE
 # Every line of every test list runs on a model built with line, branch and
