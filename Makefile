@@ -187,9 +187,14 @@ $(BUILD)/tests/unit_%.result: FORCE
 	  echo "pass unit $*" > $@; else echo "fail unit $*" > $@; \
 	  echo "unit $* failed, last lines of $(@:.result=.log):"; tail -20 $(@:.result=.log); fi
 
+# The models are named first, the full size leading, so the longest builds start before the unit benches
+# and the tests take the free job slots.
+TEST_MODELS := $(sort $(foreach s,$(filter-out %:BAD,$(TEST_SPECS)),$(BUILD)/tb_$(call spec,$(s),3)/Vtb_top))
+TEST_MODELS := $(filter %/tb_48_32/Vtb_top,$(TEST_MODELS)) $(filter-out %/tb_48_32/Vtb_top,$(TEST_MODELS))
+
 # The summary ends with the plain "N passed, N failed" line. Failures of lines marked known are counted
 # on the line before it and do not fail the target.
-test: $(TEST_LISTS) $(UNIT_RESULTS) $(TEST_RESULTS)
+test: $(TEST_LISTS) $(TEST_MODELS) $(TEST_RESULTS) $(UNIT_RESULTS)
 	@awk '{ print toupper($$1) "  " substr($$0, index($$0, " ") + 1) } \
 	  $$1 == "pass" || $$1 == "pass-known" { passed++ } $$1 == "fail" { failed++ } $$1 == "known" { known++ } \
 	  END { printf "%d known %s, listed in the README\n", known, known == 1 ? "failure" : "failures"; \
