@@ -463,6 +463,39 @@ module rsd_tests #(
     require_checked(256);
   endtask
 
+  // EMPTY COLUMN SLOTS BY CAUSE
+  // The window starts and ends between clock edges, so the PHY model and the slot monitors count
+  // exactly the same clocks.
+  task automatic start_slot_window();
+    @(negedge tb_top.clk);
+    tb_top.u_phy.clear_counters();
+    rsd_slot_pkg::clear();
+  endtask
+
+  task automatic report_slots(input string name);
+    @(negedge tb_top.clk);
+    for (int pc = 0; pc < 2; pc++) begin
+      longint unsigned columns, phy_empty;
+      columns = tb_top.u_phy.reads(pc) + tb_top.u_phy.writes(pc);
+      phy_empty = 2 * tb_top.u_phy.clocks() - columns;
+      $display("SLOTS %s %s", name, rsd_slot_pkg::summary(pc));
+      $display("ROWS %s pc%0d clocks %0d ACT %0d PRE %0d PREA %0d AP %0d REFpb %0d REFab %0d RD %0d WR %0d", name,
+               pc, tb_top.u_phy.clocks(), tb_top.u_phy.activates(pc), tb_top.u_phy.precharges(pc),
+               tb_top.u_phy.precharge_alls(pc), tb_top.u_phy.auto_precharges(pc),
+               tb_top.u_phy.refreshes_per_bank(pc), tb_top.u_phy.refreshes_all_bank(pc), tb_top.u_phy.reads(pc),
+               tb_top.u_phy.writes(pc));
+      if (rsd_slot_pkg::slots[pc] != 2 * tb_top.u_phy.clocks())
+        fail("tests", $sformatf("slot monitor of PC%0d counted %0d slots, the PHY model %0d clocks", pc,
+                                rsd_slot_pkg::slots[pc], tb_top.u_phy.clocks()));
+      if (rsd_slot_pkg::empty[pc] != phy_empty)
+        fail("tests", $sformatf("slot monitor of PC%0d counted %0d empty slots, the PHY model %0d", pc,
+                                rsd_slot_pkg::empty[pc], phy_empty));
+      if (rsd_slot_pkg::cause_sum(pc) != rsd_slot_pkg::empty[pc])
+        fail("tests", $sformatf("causes of PC%0d add up to %0d, not to the %0d empty slots", pc,
+                                rsd_slot_pkg::cause_sum(pc), rsd_slot_pkg::empty[pc]));
+    end
+  endtask
+
   // USE CASE 1: STREAMING READS
   task automatic test_stream();
     longint unsigned first_clock, beats_at_start, window = 200000;
@@ -484,10 +517,12 @@ module rsd_tests #(
       end
       begin
         wait (tb_top.u_axi.ar_count > 0);
+        start_slot_window();
         first_clock = tb_top.u_scoreboard.clock_count;
         beats_at_start = tb_top.u_axi.r_count;
         clocks(int'(window));
         efficiency = 100.0 * real'(tb_top.u_axi.r_count - beats_at_start) / real'(window * PEAK_BEATS_PER_CLOCK);
+        report_slots("stream");
       end
     join_any
     disable fork;
@@ -518,9 +553,10 @@ module rsd_tests #(
       end
       begin
         clocks(5000);
-        tb_top.u_phy.clear_counters();
+        start_slot_window();
         clocks(int'(window));
         utilization = 100.0 * tb_top.data_bus_utilization();
+        report_slots("mixed");
       end
     join_any
     disable fork;
@@ -732,7 +768,7 @@ module rsd_tests #(
       end
       begin
         clocks(5000);
-        tb_top.u_phy.clear_counters();
+        start_slot_window();
         worst_read_wait = 0;
         reads_at_start = tb_top.u_axi.r_last_count;
         ar_at_start = tb_top.u_axi.ar_count;
@@ -744,6 +780,7 @@ module rsd_tests #(
         valid_share = 100.0 * real'(ar_valid_clocks - valid_at_start) / real'(window);
         stall_share = 100.0 * real'(ar_stall_clocks - stall_at_start) / real'(window);
         for (int pc = 0; pc < 2; pc++) act_rate[pc] = tb_top.u_phy.activate_rate(pc);
+        report_slots("gather");
       end
     join_any
     disable fork;
