@@ -160,6 +160,7 @@ module rsd_sched #(
   localparam integer HISTORY = 3;  // clocks a granted column can still show as pending
   localparam integer COUNT_W = ENTRY_W + 1;
   localparam integer MODE_DWELL_W = 5;  // 31 clocks per direction when both have urgent entries
+  localparam integer READ_GAP_W = 4;  // 15 clocks without live reads before a short write batch
   localparam integer GROUP_W = RSD_BG_W;
 
   // BANK FLAGS OVER ALL BANK CODES
@@ -338,10 +339,29 @@ module rsd_sched #(
   assign dwell_done = &mode_dwell_q;
   assign urgent_pulls_read = rd_urgent_live & (~wr_urgent_live | (write_mode_q & dwell_done));
   assign urgent_pulls_write = wr_urgent_live & (~rd_urgent_live | (~write_mode_q & dwell_done));
+  // A pause in the reads starts a write batch only once more writes than the low
+  // watermark wait, or after the reads have stayed away for a while, because a
+  // batch of one or two writes costs both turnarounds for almost no data.
+  reg [READ_GAP_W-1:0] read_gap_q;  // clocks without live reads, saturating
+  wire read_gap_done;
+  wire write_batch;
+
+  assign read_gap_done = &read_gap_q;
+  assign write_batch = (wr_issue_count > cfg_wr_low) | read_gap_done;
   assign to_write = ~write_mode_q & (urgent_pulls_write |
-      (~rd_urgent_live & wr_live & ((wr_issue_count >= cfg_wr_high) | ~rd_live)));
+      (~rd_urgent_live & wr_live & ((wr_issue_count >= cfg_wr_high) | (~rd_live & write_batch))));
   assign to_read = write_mode_q & (urgent_pulls_read |
       (~wr_urgent_live & rd_live & ((wr_issue_count <= cfg_wr_low) | ~wr_live)));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_gap_q <= {READ_GAP_W{1'b0}};
+    end else if (rd_live) begin
+      read_gap_q <= {READ_GAP_W{1'b0}};
+    end else if (!read_gap_done) begin
+      read_gap_q <= read_gap_q + 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -639,8 +659,13 @@ module rsd_sched #(
   // or another queued entry hits the row. A row that has served two entries at
   // once is taken for a sequential stream and stays open until its last chunk,
   // because the next chunk of a stream is often not queued yet when the one
-  // before it finishes. The idle timer or a conflict closes it otherwise.
+  // before it finishes. A bank whose last row was streamed to its last chunk
+  // keeps its next row open from the first chunk, because a stream that finds
+  // one chunk alone in the queue would otherwise pay an ACT and tRCD for every
+  // chunk. A PRE to the bank drops that hint. The idle timer or a conflict
+  // closes the row otherwise.
   reg [NUM_CODES-1:0] bank_local_q;  // the open row has had two entries hitting it
+  reg [NUM_CODES-1:0] bank_walk_q;  // the last row was streamed to its last chunk
   reg [NUM_CANDS-1:0] cand_stream;
   reg [RSD_NUM_SLOTS-1:0] grant_ap;
   reg [RSD_NUM_SLOTS-1:0] grant_keep;
@@ -650,7 +675,8 @@ module rsd_sched #(
 
   always @* begin
     for (cand_index = 0; cand_index < NUM_CANDS; cand_index = cand_index + 1) begin
-      cand_stream[cand_index] = bank_local_q[cand_bank_s2[cand_index*RSD_BANK_W+:RSD_BANK_W]] &
+      cand_stream[cand_index] = (bank_local_q[cand_bank_s2[cand_index*RSD_BANK_W+:RSD_BANK_W]] |
+          bank_walk_q[cand_bank_s2[cand_index*RSD_BANK_W+:RSD_BANK_W]]) &
           ~(&cand_chunk_s2[cand_index*RSD_CHUNK_W+:RSD_CHUNK_W]);
     end
     grant_keep[0]   = cand_keep_s2[pick0];
@@ -666,9 +692,22 @@ module rsd_sched #(
     endcase
   end
 
+  // Last chunk of a streamed row
+  reg [RSD_NUM_SLOTS-1:0] grant_walked;
+
+  always @* begin
+    grant_walked[0] = found0 & (&cand_chunk_s2[pick0*RSD_CHUNK_W+:RSD_CHUNK_W]) &
+        (bank_local_q[cand_bank_s2[pick0*RSD_BANK_W+:RSD_BANK_W]] |
+         bank_walk_q[cand_bank_s2[pick0*RSD_BANK_W+:RSD_BANK_W]]);
+    grant_walked[1] = found1 & (&cand_chunk_s2[pick1*RSD_CHUNK_W+:RSD_CHUNK_W]) &
+        (bank_local_q[cand_bank_s2[pick1*RSD_BANK_W+:RSD_BANK_W]] |
+         bank_walk_q[cand_bank_s2[pick1*RSD_BANK_W+:RSD_BANK_W]]);
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_local_q <= {NUM_CODES{1'b0}};
+      bank_walk_q  <= {NUM_CODES{1'b0}};
     end else begin
       if (found0 && grant_keep[0]) begin
         bank_local_q[cand_bank_s2[pick0*RSD_BANK_W+:RSD_BANK_W]] <= 1'b1;
@@ -678,6 +717,15 @@ module rsd_sched #(
       end
       if (sc_row_valid && (sc_row_cmd == RSD_CMD_ACT)) begin
         bank_local_q[sc_row_bank] <= 1'b0;
+      end
+      if (grant_walked[0]) begin
+        bank_walk_q[cand_bank_s2[pick0*RSD_BANK_W+:RSD_BANK_W]] <= 1'b1;
+      end
+      if (grant_walked[1]) begin
+        bank_walk_q[cand_bank_s2[pick1*RSD_BANK_W+:RSD_BANK_W]] <= 1'b1;
+      end
+      if (sc_row_valid && (sc_row_cmd == RSD_CMD_PRE)) begin
+        bank_walk_q[sc_row_bank] <= 1'b0;
       end
     end
   end
