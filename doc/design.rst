@@ -51,18 +51,14 @@ rsd_bank and rsd_rq take them in the same clock.
 - A row-hit bit can be three clocks stale. A bank cannot close and reopen in that time (tRP alone is six
   clocks), so a bank that rsd_bank reports open for a column command holds the row that the hit bit saw.
 
-Row close and write batches
----------------------------
+Row close
+---------
 
 Under the adaptive policy a column command carries auto-precharge when its entry has no other live column and
 no other queued entry hits the row. A row that has served two entries at once is taken for a sequential stream
 and stays open until its last chunk. A bank whose last row was streamed to its last chunk keeps its next row
 open from the first chunk as well, because a stream often finds one chunk of a row alone in the queue. A PRE to
 the bank drops that hint, so random traffic soon returns to auto-precharge.
-
-The PC enters write mode at the high watermark, or when no read is live and more writes than the low watermark
-wait, or when no read has been live for 15 clocks. A short pause in the reads therefore does not buy both
-turnarounds for one or two writes.
 
 Queues
 ------

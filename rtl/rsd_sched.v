@@ -160,7 +160,6 @@ module rsd_sched #(
   localparam integer HISTORY = 3;  // clocks a granted column can still show as pending
   localparam integer COUNT_W = ENTRY_W + 1;
   localparam integer MODE_DWELL_W = 5;  // 31 clocks per direction when both have urgent entries
-  localparam integer READ_GAP_W = 4;  // 15 clocks without live reads before a short write batch
   localparam integer GROUP_W = RSD_BG_W;
 
   // BANK FLAGS OVER ALL BANK CODES
@@ -339,29 +338,10 @@ module rsd_sched #(
   assign dwell_done = &mode_dwell_q;
   assign urgent_pulls_read = rd_urgent_live & (~wr_urgent_live | (write_mode_q & dwell_done));
   assign urgent_pulls_write = wr_urgent_live & (~rd_urgent_live | (~write_mode_q & dwell_done));
-  // A pause in the reads starts a write batch only once more writes than the low
-  // watermark wait, or after the reads have stayed away for a while, because a
-  // batch of one or two writes costs both turnarounds for almost no data.
-  reg [READ_GAP_W-1:0] read_gap_q;  // clocks without live reads, saturating
-  wire read_gap_done;
-  wire write_batch;
-
-  assign read_gap_done = &read_gap_q;
-  assign write_batch = (wr_issue_count > cfg_wr_low) | read_gap_done;
   assign to_write = ~write_mode_q & (urgent_pulls_write |
-      (~rd_urgent_live & wr_live & ((wr_issue_count >= cfg_wr_high) | (~rd_live & write_batch))));
+      (~rd_urgent_live & wr_live & ((wr_issue_count >= cfg_wr_high) | ~rd_live)));
   assign to_read = write_mode_q & (urgent_pulls_read |
       (~wr_urgent_live & rd_live & ((wr_issue_count <= cfg_wr_low) | ~wr_live)));
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_gap_q <= {READ_GAP_W{1'b0}};
-    end else if (rd_live) begin
-      read_gap_q <= {READ_GAP_W{1'b0}};
-    end else if (!read_gap_done) begin
-      read_gap_q <= read_gap_q + 1'b1;
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
