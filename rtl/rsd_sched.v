@@ -643,8 +643,13 @@ module rsd_sched #(
   // or another queued entry hits the row. A row that has served two entries at
   // once is taken for a sequential stream and stays open until its last chunk,
   // because the next chunk of a stream is often not queued yet when the one
-  // before it finishes. The idle timer or a conflict closes it otherwise.
+  // before it finishes. A bank whose last row was streamed to its last chunk
+  // keeps its next row open from the first chunk, because a stream that finds
+  // one chunk alone in the queue would otherwise pay an ACT and tRCD for every
+  // chunk. A PRE to the bank drops that hint. The idle timer or a conflict
+  // closes the row otherwise.
   reg [NUM_CODES-1:0] bank_local_q;  // the open row has had two entries hitting it
+  reg [NUM_CODES-1:0] bank_walk_q;  // the last row was streamed to its last chunk
   reg [NUM_CANDS-1:0] cand_stream;
   reg [RSD_NUM_SLOTS-1:0] grant_ap;
   reg [RSD_NUM_SLOTS-1:0] grant_keep;
@@ -654,7 +659,8 @@ module rsd_sched #(
 
   always @* begin
     for (cand_index = 0; cand_index < NUM_CANDS; cand_index = cand_index + 1) begin
-      cand_stream[cand_index] = bank_local_q[cand_bank_s2[cand_index*RSD_BANK_W+:RSD_BANK_W]] &
+      cand_stream[cand_index] = (bank_local_q[cand_bank_s2[cand_index*RSD_BANK_W+:RSD_BANK_W]] |
+          bank_walk_q[cand_bank_s2[cand_index*RSD_BANK_W+:RSD_BANK_W]]) &
           ~(&cand_chunk_s2[cand_index*RSD_CHUNK_W+:RSD_CHUNK_W]);
     end
     grant_keep[0]   = cand_keep_s2[pick0];
@@ -670,9 +676,22 @@ module rsd_sched #(
     endcase
   end
 
+  // Last chunk of a streamed row
+  reg [RSD_NUM_SLOTS-1:0] grant_walked;
+
+  always @* begin
+    grant_walked[0] = found0 & (&cand_chunk_s2[pick0*RSD_CHUNK_W+:RSD_CHUNK_W]) &
+        (bank_local_q[cand_bank_s2[pick0*RSD_BANK_W+:RSD_BANK_W]] |
+         bank_walk_q[cand_bank_s2[pick0*RSD_BANK_W+:RSD_BANK_W]]);
+    grant_walked[1] = found1 & (&cand_chunk_s2[pick1*RSD_CHUNK_W+:RSD_CHUNK_W]) &
+        (bank_local_q[cand_bank_s2[pick1*RSD_BANK_W+:RSD_BANK_W]] |
+         bank_walk_q[cand_bank_s2[pick1*RSD_BANK_W+:RSD_BANK_W]]);
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_local_q <= {NUM_CODES{1'b0}};
+      bank_walk_q  <= {NUM_CODES{1'b0}};
     end else begin
       if (found0 && grant_keep[0]) begin
         bank_local_q[cand_bank_s2[pick0*RSD_BANK_W+:RSD_BANK_W]] <= 1'b1;
@@ -682,6 +701,15 @@ module rsd_sched #(
       end
       if (sc_row_valid && (sc_row_cmd == RSD_CMD_ACT)) begin
         bank_local_q[sc_row_bank] <= 1'b0;
+      end
+      if (grant_walked[0]) begin
+        bank_walk_q[cand_bank_s2[pick0*RSD_BANK_W+:RSD_BANK_W]] <= 1'b1;
+      end
+      if (grant_walked[1]) begin
+        bank_walk_q[cand_bank_s2[pick1*RSD_BANK_W+:RSD_BANK_W]] <= 1'b1;
+      end
+      if (sc_row_valid && (sc_row_cmd == RSD_CMD_PRE)) begin
+        bank_walk_q[sc_row_bank] <= 1'b0;
       end
     end
   end
