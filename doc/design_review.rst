@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before any RTL was written. The reviewers worked concrete cases through it, looking
 at ordinary operation, at limits, errors and mode changes, and at the budgets. Every fault they could show
 is listed below with the fix now in the architecture. A second reading of the fixed plan found four more
-cases, listed last.
+cases, and the last table holds the faults found in the built design.
 
 Each case names the tests or runs that cover it. The results of the last run are in the README, and a
 case whose covering test is not written yet says so.
@@ -129,7 +129,7 @@ Budgets
      - None for the port, which the requirements fix. The target stays, the shortfall is measured and
        listed as a known issue. The DRAM side is sized for 0.6 ACT per clock per PC, with tFAW of six
        clocks or less and REFpb counted on the row slot.
-     - not run: the gather test is not written yet
+     - gather (top level, 16 banks and depth 8), which prints the throughput and the ACT rate per PC
    * - B2
      - Rounding tCCDL of 2.5 ns up to two clocks lets a bank group take a column only every other clock,
        and the mixed case lands near 77% against 80%.
@@ -202,3 +202,69 @@ Second reading
        and RMW reads go first among reads, so the RMW read issues in read mode. The directed case shows the
        write completing within the age cap, so the design was left as it is.
      - case_urgent_partial (top level)
+
+Findings in the built design
+----------------------------
+
+These cases were found in the RTL after it was built, by review, by unit benches and by the top-level tests.
+Each was fixed in the RTL and the specification and has its own test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 36 20
+
+   * - Id
+     - Case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - D1
+     - Request ages kept counting while a PHY update held the channel, which the specification leaves
+       out of the wait. The service time S also left out the write row cycle and the forced PRE, tRFCpb
+       and ACT that a tick can put in front of an urgent entry at the 4x rate.
+     - high
+     - Ages stand still in exactly the clocks of the update handshake and from SRE to the end of tXS.
+       S is derived again from the timing set (3,000 clocks), unforced refresh waits while an urgent entry
+       needs a row command, and non-urgent columns stay off a bank whose urgent entry needs a PRE.
+     - update_phy, update_ctrl, refresh_forced_hit and case_update_back_to_back (top level), the age
+       checker bound into every top-level test, age_hold and age_count of the rsd_rq unit bench
+   * - D2
+     - A rise from the 1x to the 4x rate late in a tREFI interval charged the ticks the shorter interval
+       would have owed, and a bank at debt 5 passed +8.
+     - high
+     - Every tick restarts the interval. A rate that rises below the clocks already run ends the interval
+       with one tick, so ticks stay at least one 4x interval apart.
+     - rate_step and random of the rsd_ref unit bench, refresh_step and refresh_hot (top level)
+   * - D3
+     - REFpb went to banks by debt class and then by index, so a bank at debt 4 could go ahead of one at
+       debt 5.
+     - medium
+     - The highest debt goes first and the lowest bank index breaks a tie, in a three-stage registered
+       pick whose latency the specification states.
+     - priority of the rsd_ref unit bench, refresh_step (top level)
+   * - D4
+     - A request accepted just before the idle timeout still let SRE go out, and the PC then waited out
+       tXS before serving it.
+     - medium
+     - A request cancels an entry under way. The SRE is gated by the port's outstanding requests, so no
+       SRE follows a request handshaked two or more clocks earlier that is still outstanding.
+     - sr_race of the rsd_ref unit bench, the bound SRE assertion, self_refresh and sr_rules (top level)
+   * - D5
+     - One table-entry request served both pseudo-channels, so a PC that acknowledged an entry before the
+       other issued it again.
+     - high
+     - Each PC has its own request, dropped in its own acknowledge clock.
+     - init_skew of the control unit bench, init_skew and init_table (top level)
+   * - D6
+     - A tRC programmed below tRAS plus tRP let an ACT out early after an auto-precharge, limit sums above
+       511 slots saturated, and a tRP below three clocks let a stale row hit reach a reopened row.
+     - high
+     - Every programmed timing is enforced on its own. Each ACT loads the larger of tRC and tRAS plus tRP,
+       the sums no longer saturate, and a closed bank stays precharging for at least six slots.
+     - skew, wide, zero and random timing sets of the rsd_bank unit bench, the bank_skew proof, registers
+       (top level)
+   * - D7
+     - A wait entry of N clocks held the initialization sequence for N + 1 clocks.
+     - low
+     - The wait is exactly N clocks, and the specification gives the spacing at the PHY port to the clock.
+     - the exact timing checks of the control unit bench, init_table and init_default (top level)
