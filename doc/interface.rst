@@ -171,6 +171,8 @@ Besides the timings:
   from a REFpb to the next ACT or REFpb of any other bank.
 - tCCDS is one slot, so two column commands of one clock in different bank groups never break it.
 - REFpb is not counted in the tFAW window. A PRE to a closed bank is a no-op for the device.
+- After a reset the DRAM can hold a bank open that the controller takes as closed, so a PREA starts tRP on
+  every bank that has seen no ACT, PRE, PREA or REFpb since the reset, as it does on an open bank.
 - Every limit is enforced on its own, whatever values the other timing registers hold. No relation between
   two limits is assumed, so no setting of the registers lets a command out early.
 - The next ACT of a bank waits tRC after its last ACT, tRP after the PRE or PREA that closed it, tRFCpb after
@@ -420,9 +422,11 @@ which gives S = 2,262 + 89 x (floor(S / 390) + 1). With eight ticks S = 2,262 + 
 floor(2,974 / 390) + 1 = 8 confirms the count. We set S to 3,000 clocks (RSD_SERVICE_TIME), so with the
 default cap an entry turns urgent after 1,096 clocks. A cap below S makes every entry urgent at once.
 
-The bound assumes that the PHY holds each update for no longer than the specification allows and that
-UPDATE_INTERVAL is zero or at least S. The testbench measures the wait of every entry from the port events
-above and fails a run in which any wait reaches the cap.
+The bound assumes that AGE_CAP is at least S, that the PHY holds each update for no longer than the
+specification allows and that UPDATE_INTERVAL is zero or at least S. With a lower cap the error bit still
+reports every request that reaches it, but no request is promised to finish within it. The testbench
+measures the wait of every entry from the port events above and fails a run in which a wait reaches a cap of
+at least S, whatever the timing set. An entry that waits through a clock with a lower cap is left out.
 
 Refresh
 -------

@@ -98,6 +98,8 @@ module rsd_bank_entry #(
   wire [TIMER_W-1:0] pre_load_slots;
   wire pre_load_block;
 
+  wire precharge_start;
+  reg unknown_q;  // no ACT, PRE, PREA or REFpb since reset
   wire act_load_valid;
   wire [ACT_W-1:0] act_load_slots;
   wire act_load_block;
@@ -148,10 +150,13 @@ module rsd_bank_entry #(
   assign col_act_block = cmd_col_write ? wr_act_block[cmd_col_slot] : rd_act_block[cmd_col_slot];
   assign rfcpb_act_slots = {{(ACT_W - TIMER_W) {1'b0}}, rfcpb_slots};
 
-  assign act_load_valid = cmd_act | pre_any | cmd_refpb | cmd_col;
-  assign act_load_slots = cmd_act ? act_act_slots : pre_any ? pre_act_slots :
+  // After a reset the DRAM can still hold a bank open that the controller takes as closed, so
+  // a PREA starts tRP on a bank that no command has touched since the reset.
+  assign precharge_start = pre_any | (cmd_prea & unknown_q);
+  assign act_load_valid = cmd_act | precharge_start | cmd_refpb | cmd_col;
+  assign act_load_slots = cmd_act ? act_act_slots : precharge_start ? pre_act_slots :
       cmd_refpb ? rfcpb_act_slots : col_act_slots;
-  assign act_load_block = cmd_act ? act_act_block : pre_any ? pre_act_block :
+  assign act_load_block = cmd_act ? act_act_block : precharge_start ? pre_act_block :
       cmd_refpb ? rfcpb_block : col_act_block;
 
   rsd_bank_timer #(
@@ -189,10 +194,12 @@ module rsd_bank_entry #(
       open_q <= 1'b0;
       row_q <= {ROW_W{1'b0}};
       refresh_q <= 1'b0;
+      unknown_q <= 1'b1;
     end else begin
       open_q <= open_next;
       row_q <= row_next;
       refresh_q <= refresh_busy;
+      if (cmd_act | cmd_pre | cmd_prea | cmd_refpb) unknown_q <= 1'b0;
     end
   end
 

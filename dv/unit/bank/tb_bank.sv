@@ -373,6 +373,7 @@ module tb_bank;
   int m_row[NUM_BANKS];
   longint m_act[NUM_BANKS];
   longint m_pre[NUM_BANKS];  // explicit PRE or PREA
+  bit m_unknown[NUM_BANKS];  // no ACT, PRE, PREA or REFpb since reset
   longint m_autopre[NUM_BANKS];  // start of an auto-precharge inside the device
   longint m_reopen[NUM_BANKS];  // next ACT after it, from slot-rounded registers
   longint m_close[NUM_BANKS];  // last PRE, PREA or auto-precharge column that closed the bank
@@ -390,6 +391,7 @@ module tb_bank;
   function automatic void model_reset();
     for (int b = 0; b < NUM_BANKS; b++) begin
       m_open[b] = 0;
+      m_unknown[b] = 1;
       m_row[b] = 0;
       m_act[b] = NEVER;
       m_pre[b] = NEVER;
@@ -517,6 +519,7 @@ module tb_bank;
 
   function automatic void model_issue(kind_t k, int b, int row, bit ap, longint t);
     int g = bg_of(b);
+    if (k inside {K_ACT, K_PRE, K_REFPB}) m_unknown[b] = 0;
     case (k)
       K_ACT: begin
         m_open[b] = 1;
@@ -535,12 +538,14 @@ module tb_bank;
         m_close[b] = t;
       end
       K_PREA: begin
+        // A bank not seen since reset may still be open in the DRAM, so the PREA precharges it too.
         for (int i = 0; i < NUM_BANKS; i++) begin
-          if (m_open[i]) begin
+          if (m_open[i] || m_unknown[i]) begin
             m_open[i] = 0;
             m_pre[i] = t;
             m_close[i] = t;
           end
+          m_unknown[i] = 0;
         end
       end
       K_REFPB: begin
