@@ -33,6 +33,9 @@ module rsd_age_checker #(
 
   import rsd_tb_pkg::*;
 
+  `include "rsd_defs.vh"
+  `include "rsd_regs.vh"
+
   localparam int COLS = 4;
   localparam logic [2:0] CMD_SRE = 3'd6;
   localparam logic [2:0] CMD_SRX = 3'd7;
@@ -77,6 +80,31 @@ module rsd_age_checker #(
   logic [QUEUE_DEPTH-1:0] rd_over;
   logic [QUEUE_DEPTH-1:0] wr_over;
 
+  // The bound holds only for a cap of at least S. An entry that waits through any clock with a lower cap
+  // is left out, because a test may set a short cap on purpose to raise the error bit.
+  logic bound_holds;
+  logic [QUEUE_DEPTH-1:0] rd_exempt_q;
+  logic [QUEUE_DEPTH-1:0] wr_exempt_q;
+
+  assign bound_holds = longint'(cfg_age_cap) >= longint'(RSD_SERVICE_TIME);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_exempt_q <= '0;
+      wr_exempt_q <= '0;
+    end else begin
+      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+        if (!bound_holds) begin
+          rd_exempt_q[entry] <= 1'b1;
+          wr_exempt_q[entry] <= 1'b1;
+        end else begin
+          if ((rd_take && rd_entry == entry) || (rmw_take && rmw_entry == entry)) rd_exempt_q[entry] <= 1'b0;
+          if (wr_take && wr_entry == entry) wr_exempt_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
   assign next_count = counted_q + ((update_clock || sr_clock) ? 0 : 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -105,9 +133,9 @@ module rsd_age_checker #(
 
   always_comb begin
     for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-      rd_over[entry] = rd_valid[entry] && (|rd_pend[entry*COLS+:COLS]) &&
+      rd_over[entry] = rd_valid[entry] && !rd_exempt_q[entry] && (|rd_pend[entry*COLS+:COLS]) &&
           counted_q - rd_start[entry] >= longint'(cfg_age_cap);
-      wr_over[entry] = wr_valid[entry] && (|wr_pend[entry*COLS+:COLS]) &&
+      wr_over[entry] = wr_valid[entry] && !wr_exempt_q[entry] && (|wr_pend[entry*COLS+:COLS]) &&
           counted_q - wr_start[entry] >= longint'(cfg_age_cap);
     end
   end
