@@ -960,7 +960,10 @@ module rsd_tests #(
       note("tests", $sformatf("round %0d PC%0d: request %0d clocks after idle, SRE at %0d, SRX at %0d", round, pc,
                               arrival - mark, (sre < 0) ? -1 : sre - longint'(mark),
                               (srx < 0) ? -1 : srx - longint'(mark)));
-      if (sre >= 0 && srx < 0) fail("tests", $sformatf("PC%0d issued no SRX within 2000 clocks of a request", pc));
+      // A request cancels an entry under way, so only an SRE that the request can meet (two clocks after
+      // its handshake at most) must be followed by an SRX. A later SRE is a new entry after it was served.
+      if (sre >= 0 && sre <= longint'(arrival) + 2 && srx < 0)
+        fail("tests", $sformatf("PC%0d issued no SRX within 2000 clocks of a request", pc));
 
       // Exit race
       if (srx >= 0) begin
