@@ -312,6 +312,8 @@ coverage: $(COV_RESULTS)
 # work. SYNTH_TOPS=rsd_hbmc times the whole block in one run. make pnr lays out 16 banks and depth 8.
 # The flow runs its steps one at a time and spreads each over NUM_CORES.
 SYNTH_TOPS ?= rsd_pc rsd_axi
+# Tops that hold the data buffers or the AXI queues, whose RAMs must map onto the macros
+MACRO_TOPS := rsd_hbmc rsd_pc rsd_axi rsd_rq
 ORFS = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   WORK_HOME=$(CURDIR)/$(BUILD)/syn/$(1) FLOW_VARIANT=$(1) NUM_CORES=$(JOBS) RSD_TOP=$(3) \
   RSD_NUM_BANKS=$(call banks,$(2)) RSD_QUEUE_DEPTH=$(call depth,$(2))
@@ -326,7 +328,7 @@ synth-%: $(RTL_LIST) FORCE
 	  sta -no_init -exit syn/sta.tcl > $(BUILD)/syn/full_$*/sta.log 2>&1 \
 	  || { tail -20 $(BUILD)/syn/full_$*/sta.log; exit 1; }
 	@echo "synthesis of $* at 48 banks, depth 32"
-	@python3 syn/report.py synth $(BUILD)/syn/full_$*/sta.log
+	@python3 syn/report.py synth $(BUILD)/syn/full_$*/sta.log $(if $(filter $*,$(MACRO_TOPS)),,--no-macros)
 
 pnr: $(RTL_LIST)
 	@test -n "$(FLOW_HOME)" || { echo "ERROR: FLOW_HOME is not set" >&2; exit 1; }

@@ -58,7 +58,7 @@ def timing_path(text):
     return start.group(1), pins[-1][1], float(slack.group(1)), depth, fanout
 
 
-def synth(log):
+def synth(log, macros_expected=True):
     path = pathlib.Path(log)
     if not path.is_file():
         fail(f"{log} not found")
@@ -81,7 +81,7 @@ def synth(log):
     total = number(slack, r"^tns max (-?\d+\.\d+)$", "total negative slack")
     if cell_count == 0:
         fail("the netlist has no cells")
-    if macro_count == 0:
+    if macros_expected and macro_count == 0:
         fail("no fakeregfile macro in the netlist, so the data buffers were not mapped")
 
     reports = re.split(r"^(?=Startpoint: )", paths, flags=re.M)[1:]
@@ -155,12 +155,15 @@ def pnr(work):
 
 
 def main():
-    if len(sys.argv) != 3 or sys.argv[1] not in ("synth", "pnr"):
-        sys.exit("usage: report.py synth STA_LOG | report.py pnr WORK_HOME")
-    if sys.argv[1] == "synth":
-        synth(sys.argv[2])
+    arguments = sys.argv[1:]
+    no_macros = "--no-macros" in arguments
+    arguments = [argument for argument in arguments if argument != "--no-macros"]
+    if len(arguments) != 2 or arguments[0] not in ("synth", "pnr") or (no_macros and arguments[0] != "synth"):
+        sys.exit("usage: report.py synth STA_LOG [--no-macros] | report.py pnr WORK_HOME")
+    if arguments[0] == "synth":
+        synth(arguments[1], macros_expected=not no_macros)
     else:
-        pnr(sys.argv[2])
+        pnr(arguments[1])
 
 
 if __name__ == "__main__":
