@@ -17,7 +17,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 from draw import read_table  # noqa: E402
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
-COPIED = ["Makefile", "rtl", "dv"]
+COPIED = ["Makefile", "rtl", "dv", "sw"]
 MAX_WAIVED = 2
 
 
