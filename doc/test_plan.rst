@@ -12,6 +12,8 @@ the seed and a cycle limit:
 - dv/tests/tests.list holds the traffic, ordering and reset tests and the design review cases O2 to O5.
 - dv/tests/ctrl_tests.list holds initialization, registers, refresh, self-refresh and PHY updates.
 - dv/tests/cases/cases.list runs the directed cases of dv/tests/cases, one corner case or model finding each.
+- dv/tests/sweep.list runs smoke, random, reset_mid and refresh_hot at 32 banks with depth 16 and at the
+  corners 16 banks with depth 32 and 48 banks with depth 8.
 
 Features and tests
 ------------------
@@ -27,7 +29,9 @@ Per-ID read order               random, raw_order, o5, case_model_o5
 Outstanding limits              outstanding, case_reset_full
 Dual-slot FR-FCFS scheduling    stream, mixed, random, case_slots_one_group, case_faw_full
 Write drain and turnaround      mixed, random, case_model_o3
-Age cap                         random, case_age_cap_starve, case_urgent_partial
+Age cap                         random, update_phy, update_ctrl, refresh_forced_hit, case_age_cap_starve,
+                                case_urgent_partial, case_update_back_to_back, and the age checker
+Read/write mode and watermarks  case_mode_no_urgency, case_mode_watermark_full_reads
 Forwarding and merging          raw_order, o2, o3, case_model_o2, case_model_two_copies, case_model_o3
 Read-merge-write                partial, case_model_o1, case_model_rmw_order, case_rmw_reserve_chain,
                                 case_partial_vs_read
@@ -100,6 +104,39 @@ Reset coverage. reset_mid and reset_first reset in mid-traffic, reset_full with 
 reset_first during self-refresh, and reset_states in the other states listed above. first_cycle, reset_first,
 reset_full and reset_states each present an APB access in the first clock after the reset and AXI requests
 that are accepted in the first clock of READY.
+
+Checkers and monitors in every top-level run
+--------------------------------------------
+
+- rsd_age_checker (one per PC) measures the wait of every queue entry from the port events that the
+  specification names, leaving out update and self-refresh clocks, and fails a run in which a wait reaches a
+  cap of at least S. An entry that waits through a clock with a lower cap is left out, because registers sets
+  a cap of 16 on purpose to raise the error bit.
+- rsd_sr_checker fails on an SRE in clock t while a request handshaked at the AXI port in clock t - 2 or
+  earlier is still outstanding.
+- rsd_slot_monitor counts every empty column slot of each PC under one cause (channel stop, no candidate,
+  refresh, row miss, tFAW or tRRD, turnaround, bank group, other). stream, mixed and gather print the
+  breakdown and fail unless the causes add up to twice the clocks less the RD and WR that the device model
+  counted. The monitor reads RTL state, so it only measures and decides no correctness check.
+
+Unit benches
+------------
+
+=========== ======================================================================================
+Bench       Cases added with the fixes of the built design
+=========== ======================================================================================
+rsd_ref     rate_step (steps 1x to 4x, 1x to 2x and 2x to 4x late in an interval, half the banks at
+            debt 5), priority (highest debt first on every REFpb and PRE), sr_race (a handshake in the
+            clock an SRE is requested), with the tick rule modelled in the bench
+rsd_init,   init_skew (the two PCs acknowledge table entries 1 to 7 clocks apart), strobes (every
+rsd_csr     strobe pattern on every writable register), exact table spacing in every test
+rsd_bank    timing sets skew (tRC below tRAS plus tRP), zero (limits of 0 and 1 slot), wide (sums past
+            511 slots) and random, and a PREA after reset that starts tRP on every untouched bank
+rsd_rq      age_hold and age_count (urgency and the age-cap error against the bench's own count)
+=========== ======================================================================================
+
+The formal job bank_skew proves rsd_bank legal with a timing set that breaks the usual relations between
+the limits.
 
 Coverage
 --------
