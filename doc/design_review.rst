@@ -151,7 +151,8 @@ Budgets
      - medium
      - Grants are registered. Stage 2 offers two candidates per bank group, and stage 3 skips one that
        matches a recent grant.
-     - not run: two make synth runs at full size stopped in the read step for lack of memory
+     - make synth-rsd_sched at 48 banks and depth 32: the five worst paths (-696 ps) run from the refresh
+       request input, not through the grant feedback. The scheduler does not meet 400 MHz yet (README)
    * - B5
      - At depth 8 each column-group RAM holds 2,048 bits and would stay as flops, 32,768 of them in all,
        and the reduced-size layout would carry none of the macros of the full design.
