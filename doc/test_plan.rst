@@ -75,7 +75,7 @@ registers       Reset values, every pattern and every byte  Read-back, PSLVERR, 
 refresh_step    Open-page row hits on every bank, so        Debt of every bank within -8 to +8, no
                 refresh is postponed to the forced level,   DEBT_LIMIT, STATUS rate fields, each REFpb to the
                 sensor steps from 1x to 4x and 2x to 4x     highest-debt bank among those that owed refresh
-                late in an interval                         and could take it (from the debts four clocks
+                late in an interval                         and could take it (from the debts five clocks
                                                             before the REFpb), data
 sr_rules        SR_REQ with requests for one PC, requests   No SRE with a request handshaked two or more
                 inside tXS, the idle timeout, and requests  clocks earlier still outstanding, debt paid at SRE

@@ -133,9 +133,9 @@ module rsd_age_checker #(
 
   always_comb begin
     for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-      rd_over[entry] = rd_valid[entry] && !rd_exempt_q[entry] && (|rd_pend[entry*COLS+:COLS]) &&
+      rd_over[entry] = bound_holds && rd_valid[entry] && !rd_exempt_q[entry] && (|rd_pend[entry*COLS+:COLS]) &&
           counted_q - rd_start[entry] >= longint'(cfg_age_cap);
-      wr_over[entry] = wr_valid[entry] && !wr_exempt_q[entry] && (|wr_pend[entry*COLS+:COLS]) &&
+      wr_over[entry] = bound_holds && wr_valid[entry] && !wr_exempt_q[entry] && (|wr_pend[entry*COLS+:COLS]) &&
           counted_q - wr_start[entry] >= longint'(cfg_age_cap);
     end
   end

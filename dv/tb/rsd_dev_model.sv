@@ -375,14 +375,14 @@ package rsd_dev_pkg;
       end
     endfunction
 
-    // A REFpb in clock t was picked from the debts after clock t - 4 and the bank states of clock t - 3. A
+    // A REFpb in clock t was picked from the debts after clock t - 5 and the bank states of clock t - 4. A
     // bank that was ahead of it in that pick and stayed a candidate throughout must have been chosen first:
     // a closed bank that owes refresh, or an open bank at the forced level. Idle banks below debt 1 are left
     // out, because whether a bank is idle cannot be seen at the port.
     function automatic void check_refresh_order(int bank);
       int t4, t1, mine;
-      if (!order_check || history_clock < 4) return;
-      t4 = int'((history_clock - 3) % HISTORY);
+      if (!order_check || history_clock < 5) return;
+      t4 = int'((history_clock - 4) % HISTORY);
       t1 = int'(history_clock % HISTORY);
       mine = debt_history[t4][bank];
       order_checked++;
