@@ -88,7 +88,7 @@ because the full size is expected above 40,000 cells.
 | rsd_axi alone, 48 banks, depth 32, slow corner | 400 MHz | 83,707 cells, worst setup slack +154 ps | synth-rsd_axi |
 | rsd_sched alone, 48 banks, depth 32, slow corner | 400 MHz | 112,297 cells, worst setup slack -696 ps | synth-rsd_sched |
 | rsd_pc, 48 banks, depth 32, slow corner | 400 MHz | not measured, see known issues | synth-rsd_pc |
-| CI run (.ci/run) on a clean clone, 8 cores | well inside 120 minutes on 2 cores | lint 164 s, elab about 20 min, test 1,726 s (see known issues) | .ci/run |
+| CI run (.ci/run) on a clean clone, 8 cores | well inside 120 minutes on 2 cores | lint 164 s, elab 1,239 s, test 1,726 s (see known issues) | .ci/run |
 
 The two synthesis figures were measured on the RTL before its last changes to rsd_sched (row close for
 streams, urgency) and rsd_axi (the outstanding-request flag for self-refresh), and have not been measured
@@ -125,7 +125,7 @@ Tests marked known in the test lists run in every CI run, and their failure does
   and no check from the specification tells the two orders apart, so it is put to the architect as a
   waiver. dv/mutants/results.rst comes from the last full make mutants and predates rows m031 to m033.
 - A testbench build at 48 banks and depth 32 takes about 17 CPU-minutes, and make test builds five models.
-  On a clean clone with 8 cores, lint took 164 s, the full-size elaboration about 20 minutes on its own
+  On a clean clone with 8 cores, lint took 164 s, the elaboration 1,239 s on its own
   (one Yosys process, most of it in the proc and check passes over the flat design), and make test 1,726 s
   in a run that shared the machine with other work. That is far above the ten-minute aim. From the CPU time
   of each step the whole .ci/run is estimated at 95 to 110 minutes on 2 cores, which is inside the
