@@ -650,6 +650,8 @@ module rsd_sched #(
   // closes the row otherwise.
   reg [NUM_CODES-1:0] bank_local_q;  // the open row has had two entries hitting it
   reg [NUM_CODES-1:0] bank_walk_q;  // the last row was streamed to its last chunk
+  reg [NUM_CANDS-1:0] cand_streamed;  // the candidate's bank streams its rows
+  reg [NUM_CANDS-1:0] cand_last;  // the candidate is the last chunk of its row
   reg [NUM_CANDS-1:0] cand_stream;
   reg [RSD_NUM_SLOTS-1:0] grant_ap;
   reg [RSD_NUM_SLOTS-1:0] grant_keep;
@@ -659,9 +661,10 @@ module rsd_sched #(
 
   always @* begin
     for (cand_index = 0; cand_index < NUM_CANDS; cand_index = cand_index + 1) begin
-      cand_stream[cand_index] = (bank_local_q[cand_bank_s2[cand_index*RSD_BANK_W+:RSD_BANK_W]] |
-          bank_walk_q[cand_bank_s2[cand_index*RSD_BANK_W+:RSD_BANK_W]]) &
-          ~(&cand_chunk_s2[cand_index*RSD_CHUNK_W+:RSD_CHUNK_W]);
+      cand_streamed[cand_index] = bank_local_q[cand_bank_s2[cand_index*RSD_BANK_W+:RSD_BANK_W]] |
+          bank_walk_q[cand_bank_s2[cand_index*RSD_BANK_W+:RSD_BANK_W]];
+      cand_last[cand_index] = &cand_chunk_s2[cand_index*RSD_CHUNK_W+:RSD_CHUNK_W];
+      cand_stream[cand_index] = cand_streamed[cand_index] & ~cand_last[cand_index];
     end
     grant_keep[0]   = cand_keep_s2[pick0];
     grant_keep[1]   = cand_keep_s2[pick1];
@@ -680,12 +683,8 @@ module rsd_sched #(
   reg [RSD_NUM_SLOTS-1:0] grant_walked;
 
   always @* begin
-    grant_walked[0] = found0 & (&cand_chunk_s2[pick0*RSD_CHUNK_W+:RSD_CHUNK_W]) &
-        (bank_local_q[cand_bank_s2[pick0*RSD_BANK_W+:RSD_BANK_W]] |
-         bank_walk_q[cand_bank_s2[pick0*RSD_BANK_W+:RSD_BANK_W]]);
-    grant_walked[1] = found1 & (&cand_chunk_s2[pick1*RSD_CHUNK_W+:RSD_CHUNK_W]) &
-        (bank_local_q[cand_bank_s2[pick1*RSD_BANK_W+:RSD_BANK_W]] |
-         bank_walk_q[cand_bank_s2[pick1*RSD_BANK_W+:RSD_BANK_W]]);
+    grant_walked[0] = found0 & cand_last[pick0] & cand_streamed[pick0];
+    grant_walked[1] = found1 & cand_last[pick1] & cand_streamed[pick1];
   end
 
   always @(posedge clk or negedge rst_n) begin
