@@ -145,12 +145,10 @@ Tests marked known in the test lists run in every CI run, and their failure does
   93.7% of lines and 86.5% of branches, below the 90% branch target.
 - The reorder-list proof is bounded at depth 8, and the age-bound proof of the queues and scheduler is not
   built.
-- registers (48 banks, depth 32) failed on the age checker in the last full run. The checker then compared a
-  wait with a cap the test had just lowered to 16, which is fixed, but the line has not been run at this size
-  since, so it stays marked known.
-- refresh_step (48 banks, depth 32) failed on the device model's REFpb order check, which then took the debts
-  one clock later than the specification's pick latency. The check now follows the specification, but the
-  line has not been run at this size since, so it stays marked known.
+- registers (48 banks, depth 32) fails on the age checker's cap assertion at 83 us, after its register
+  checks, while it runs traffic under programmed timing sets. Leaving out entries that wait through a cap the
+  test lowers to 16 did not change it. The cause is not found. The specification derives S for the default
+  timing set only, so a slower programmed set may exceed the cap, or the checker or the RTL may be wrong.
 - A pseudo-channel enters self-refresh only while the whole AXI port has nothing outstanding, because the
   pseudo-channel of a request is known only after its split. Traffic to the other pseudo-channel, or R and B
   responses the master holds back, keep it out of self-refresh.
