@@ -135,8 +135,29 @@ rsd_bank    timing sets skew (tRC below tRAS plus tRP), zero (limits of 0 and 1 
 rsd_rq      age_hold and age_count (urgency and the age-cap error against the bench's own count)
 =========== ======================================================================================
 
-The formal job bank_skew proves rsd_bank legal with a timing set that breaks the usual relations between
-the limits.
+Formal proofs
+-------------
+
+make formal runs every SymbiYosys job of dv/formal, and dv/formal/README.rst gives each harness, its
+environment and its lemmas. A job passes only on PASS.
+
+============ =========================== ====================================================================
+Job          Unit                        Property
+============ =========================== ====================================================================
+bank_legal   rsd_bank, 4 banks           every command legal against the timing rules, small timing set
+bank_groups  rsd_bank, 16 banks          the same with four bank groups
+bank_timing  rsd_bank, 4 banks           the same at the default slot counts
+bank_skew    rsd_bank, 16 banks          the same with a timing set that breaks the usual relations
+rmw_order    rsd_rmw, depth 4            RMW allocation order, one read per write, copies within 4 clocks
+axi_rob      rsd_axi_rob, depth 4        per-ID pick order, heads, carried fields and error slots
+axi_rob_wait rsd_axi_rob, depth 4        a complete head is picked within 11 clocks with the drain enabled
+rq_age       rsd_rq_age, depth 4         ages, urgency, the age-cap error and the age matrix
+============ =========================== ====================================================================
+
+axi_rob checks its properties from reset to depth 8 only. axi_rob_wait proves the pick bound by k-induction
+under the list lemmas of the axi_rob harness, which axi_rob checks to the same depth. The other jobs prove by
+k-induction. The scheduler half of the age bound (an urgent entry served within the service time) has no
+proof, and the age checker checks the bound in every top-level test.
 
 Coverage
 --------

@@ -1,4 +1,6 @@
 # Bounded, depth 8. rsd_axi_rob at QUEUE_DEPTH 4 and AXI_ID_W 1 with a free queue and drain side.
+# Checks the properties and the list lemmas of the harness. k-induction with these lemmas did not finish
+# in five minutes, so this job stays bounded.
 [options]
 mode bmc
 depth 8

@@ -133,7 +133,8 @@ module rq_age_harness #(
           if (free[e] || free[j] || e == j) begin
             before_q[e*QUEUE_DEPTH+j] <= 1'b0;
           end else if (alloc_onehot[e]) begin
-            before_q[e*QUEUE_DEPTH+j] <= valid_q[j] || (alloc_onehot[j] && lane_of(alloc_lane, j) < lane_of(alloc_lane, e));
+            before_q[e*QUEUE_DEPTH+j] <= valid_q[j] ||
+                (alloc_onehot[j] && lane_of(alloc_lane, j) < lane_of(alloc_lane, e));
           end else if (alloc_onehot[j]) begin
             before_q[e*QUEUE_DEPTH+j] <= 1'b0;
           end
