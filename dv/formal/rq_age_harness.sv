@@ -46,7 +46,7 @@ module rq_age_harness #(
 
   // QUEUE ENTRIES
   // An entry is taken only when free, two lanes never take one entry, and only a valid entry that
-  // is not taken in the same clock is released. Active is set only on a valid entry.
+  // is not taken in the same clock is released. Activity and hold are free.
   logic [QUEUE_DEPTH-1:0] valid_q;
   logic [QUEUE_DEPTH-1:0] alloc_onehot;
   logic [QUEUE_DEPTH*LANES-1:0] alloc_lane;
@@ -72,7 +72,6 @@ module rq_age_harness #(
       end
     end
     assume ((free & ~valid_q) == '0);
-    assume ((active & ~valid_q) == '0);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
