@@ -1,218 +1,266 @@
-// Age cap of every queue entry, measured from the port events that the specification names.
+// Age cap of every request, measured from the block's ports alone.
 module rsd_age_checker #(
+    parameter int NUM_BANKS = 48,
     parameter int QUEUE_DEPTH = 32,
-    parameter int TIMER_W = 9,
-    parameter int AGE_W = 14
+    parameter int AXI_ID_W = 8,
+    parameter int ROW_W = 15
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [AGE_W-1:0] cfg_age_cap,
-    input logic [TIMER_W-1:0] cfg_t_xs,
 
-    // UPDATE HANDSHAKES AT THE PORT
+    // AXI
+    input logic [AXI_ID_W-1:0] arid,
+    input logic [31:0] araddr,
+    input logic [7:0] arlen,
+    input logic [2:0] arsize,
+    input logic [1:0] arburst,
+    input logic arvalid,
+    input logic arready,
+    input logic [31:0] awaddr,
+    input logic [7:0] awlen,
+    input logic [2:0] awsize,
+    input logic [1:0] awburst,
+    input logic awvalid,
+    input logic awready,
+    input logic [1023:0] wdata,
+    input logic [127:0] wstrb,
+    input logic wlast,
+    input logic wvalid,
+    input logic wready,
+    input logic [AXI_ID_W-1:0] rid,
+    input logic [1023:0] rdata,
+    input logic rvalid,
+    input logic rready,
+
+    // APB
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [11:0] paddr,
+    input logic [31:0] pwdata,
+    input logic [3:0] pstrb,
+    input logic pready,
+    input logic pslverr,
+
+    // PHY
+    input logic [1:0] row_valid,
+    input logic [5:0] row_cmd,
+    input logic [3:0] row_sid,
+    input logic [3:0] row_bg,
+    input logic [3:0] row_ba,
+    input logic [2*ROW_W-1:0] row_row,
+    input logic [3:0] col_valid,
+    input logic [3:0] col_write,
+    input logic [7:0] col_sid,
+    input logic [7:0] col_bg,
+    input logic [7:0] col_ba,
+    input logic [19:0] col_col,
+    input logic [3:0] wdata_valid,
+    input logic [1023:0] wdata_phy,
+    input logic [3:0] rdata_valid,
+    input logic [1023:0] rdata_phy,
     input logic phy_update_req,
     input logic phy_update_ack,
-    input logic ctrl_update_req,
-
-    // ROW SLOT OF THIS PC
-    input logic phy_row_valid,
-    input logic [2:0] phy_row_cmd,
-
-    // QUEUE EVENTS OF THIS PC
-    input logic rd_take,
-    input logic [$clog2(QUEUE_DEPTH)-1:0] rd_entry,
-    input logic rmw_take,
-    input logic [$clog2(QUEUE_DEPTH)-1:0] rmw_entry,
-    input logic wr_take,
-    input logic [$clog2(QUEUE_DEPTH)-1:0] wr_entry,
-    input logic [QUEUE_DEPTH-1:0] rd_valid,
-    input logic [QUEUE_DEPTH*4-1:0] rd_pend,
-    input logic [QUEUE_DEPTH-1:0] wr_valid,
-    input logic [QUEUE_DEPTH*4-1:0] wr_pend
+    input logic ctrl_update_req
 );
 
   import rsd_tb_pkg::*;
 
-  `include "rsd_defs.vh"
-  `include "rsd_regs.vh"
+  import "DPI-C" function void rsd_age_init(
+    input int num_banks,
+    input int queue_depth,
+    input int row_bits
+  );
+  import "DPI-C" function void rsd_age_reset();
+  import "DPI-C" function void rsd_age_apb_write(
+    input int offset,
+    input int data,
+    input int strb
+  );
+  import "DPI-C" function void rsd_age_clock(
+    input longint clock,
+    input int update,
+    input int row_valid,
+    input int row_cmd0,
+    input int row_cmd1
+  );
+  import "DPI-C" function void rsd_age_act(
+    input int pc,
+    input int bank,
+    input int row
+  );
+  import "DPI-C" function void rsd_age_aw(
+    input int addr,
+    input int len,
+    input int size,
+    input int burst
+  );
+  import "DPI-C" function void rsd_age_w(
+    input bit [1023:0] data,
+    input bit [127:0] strb,
+    input int last
+  );
+  import "DPI-C" function void rsd_age_ar(
+    input int id,
+    input int addr,
+    input int len,
+    input int size,
+    input int burst
+  );
+  import "DPI-C" function void rsd_age_col(
+    input int port,
+    input int write,
+    input int bank,
+    input int col
+  );
+  import "DPI-C" function void rsd_age_wdata(
+    input int port,
+    input bit [255:0] data
+  );
+  import "DPI-C" function void rsd_age_rdata(
+    input int port,
+    input bit [255:0] data
+  );
+  import "DPI-C" function void rsd_age_r(
+    input int id,
+    input bit [1023:0] data,
+    input int handshake
+  );
+  import "DPI-C" function void rsd_age_clock_end();
+  import "DPI-C" function string rsd_age_message();
+  import "DPI-C" function longint rsd_age_wait_max(
+    input int pc,
+    input int write
+  );
+  import "DPI-C" function longint rsd_age_served(
+    input int pc,
+    input int write
+  );
+  import "DPI-C" function longint rsd_age_by_copy(input int pc);
+  import "DPI-C" function longint rsd_age_exempted();
+  import "DPI-C" function int rsd_age_cap();
 
-  localparam int COLS = 4;
-  localparam logic [2:0] CMD_SRE = 3'd6;
-  localparam logic [2:0] CMD_SRX = 3'd7;
+  localparam int NUM_PC = 2;
+  localparam int NUM_PORTS = 4;
+  localparam logic [2:0] CMD_ACT = 3'd0;
 
-  // EXCLUDED CLOCKS
-  // Self-refresh runs from the clock after SRE to the last clock of tXS after SRX. tXS is in slots,
-  // two to a clock, rounded up.
-  logic in_sr_q;
-  int xs_left_q;
-  logic update_clock;
-  logic sr_clock;
+  longint clock_q = 0;
+  bit started = 1'b0;
+  int violations = 0;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_sr_q   <= 1'b0;
-      xs_left_q <= 0;
-    end else begin
-      if (phy_row_valid && phy_row_cmd == CMD_SRE) in_sr_q <= 1'b1;
-      if (phy_row_valid && phy_row_cmd == CMD_SRX) begin
-        in_sr_q   <= 1'b0;
-        xs_left_q <= (int'(cfg_t_xs) + 1) / 2;
-      end else if (xs_left_q > 0) begin
-        xs_left_q <= xs_left_q - 1;
-      end
-    end
-  end
+  initial rsd_age_init(NUM_BANKS, QUEUE_DEPTH, ROW_W);
 
-  assign update_clock = phy_update_req || phy_update_ack || ctrl_update_req;
-  assign sr_clock = in_sr_q || (phy_row_valid && phy_row_cmd == CMD_SRX) || xs_left_q > 0;
+  function automatic int bank_of(input logic [1:0] sid, input logic [1:0] bg, input logic [1:0] ba);
+    return int'(sid) * 16 + int'(bg) * 4 + int'(ba);
+  endfunction
 
-  // WAIT COUNTS
-  // counted_q is the number of counted clocks so far. An entry records it at acceptance, one
-  // clock on, so its wait counts the clocks after the acceptance clock.
-  longint counted_q;
-  longint rd_start[QUEUE_DEPTH];
-  longint wr_start[QUEUE_DEPTH];
-  longint rd_raw[QUEUE_DEPTH];
-  longint wr_raw[QUEUE_DEPTH];
-  longint clock_q;
-  longint next_count;
-  longint wait_max;
-  logic [QUEUE_DEPTH-1:0] rd_over;
-  logic [QUEUE_DEPTH-1:0] wr_over;
-
-  // The bound holds only for a cap of at least S. An entry that waits through any clock with a lower cap
-  // is left out, because a test may set a short cap on purpose to raise the error bit.
-  logic bound_holds;
-  logic [QUEUE_DEPTH-1:0] rd_exempt_q;
-  logic [QUEUE_DEPTH-1:0] wr_exempt_q;
-
-  assign bound_holds = longint'(cfg_age_cap) >= longint'(RSD_SERVICE_TIME);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_exempt_q <= '0;
-      wr_exempt_q <= '0;
-    end else begin
-      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-        if (!bound_holds) begin
-          rd_exempt_q[entry] <= 1'b1;
-          wr_exempt_q[entry] <= 1'b1;
-        end else begin
-          if ((rd_take && rd_entry == entry) || (rmw_take && rmw_entry == entry)) rd_exempt_q[entry] <= 1'b0;
-          if (wr_take && wr_entry == entry) wr_exempt_q[entry] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign next_count = counted_q + ((update_clock || sr_clock) ? 0 : 1);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      counted_q <= 0;
-      clock_q   <= 0;
-    end else begin
-      counted_q <= next_count;
-      clock_q   <= clock_q + 1;
-      if (rd_take) begin
-        rd_start[rd_entry] <= next_count;
-        rd_raw[rd_entry]   <= clock_q;
-      end
-      if (rmw_take) begin
-        rd_start[rmw_entry] <= next_count;
-        rd_raw[rmw_entry]   <= clock_q;
-      end
-      if (wr_take) begin
-        wr_start[wr_entry] <= next_count;
-        wr_raw[wr_entry]   <= clock_q;
-      end
-    end
-  end
-
-  initial wait_max = 0;
-
-  always_comb begin
-    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-      rd_over[entry] = bound_holds && rd_valid[entry] && !rd_exempt_q[entry] && (|rd_pend[entry*COLS+:COLS]) &&
-          counted_q - rd_start[entry] >= longint'(cfg_age_cap);
-      wr_over[entry] = bound_holds && wr_valid[entry] && !wr_exempt_q[entry] && (|wr_pend[entry*COLS+:COLS]) &&
-          counted_q - wr_start[entry] >= longint'(cfg_age_cap);
-    end
-  end
-
-  // Worst wait and the first entries over the cap, for the log
+  // PORT EVENTS
+  // The wait of a request starts at the earliest clock in which its chunk can have entered a PC queue, bounded
+  // from the AXI handshake and the queue depth, and ends at the column command that serves its last column.
   always @(posedge clk) begin
-    if (rst_n) begin
-      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-        if (rd_valid[entry] && (|rd_pend[entry*COLS+:COLS]) && counted_q - rd_start[entry] > wait_max)
-          wait_max = counted_q - rd_start[entry];
-        if (wr_valid[entry] && (|wr_pend[entry*COLS+:COLS]) && counted_q - wr_start[entry] > wait_max)
-          wait_max = counted_q - wr_start[entry];
-        if (rd_over[entry] && counted_q - rd_start[entry] == longint'(cfg_age_cap))
-          fail("age", $sformatf("%m read entry %0d waited %0d counted clocks of %0d since clock %0d", entry,
-                                counted_q - rd_start[entry], clock_q - rd_raw[entry], rd_raw[entry]));
-        if (wr_over[entry] && counted_q - wr_start[entry] == longint'(cfg_age_cap))
-          fail("age", $sformatf("%m write entry %0d waited %0d counted clocks of %0d since clock %0d", entry,
-                                counted_q - wr_start[entry], clock_q - wr_raw[entry], wr_raw[entry]));
+    string message;
+    clock_q <= clock_q + 1;
+    if (!rst_n) begin
+      if (started) rsd_age_reset();
+      started = 1'b0;
+    end else begin
+      started = 1'b1;
+      rsd_age_clock(clock_q, int'(phy_update_req || phy_update_ack || ctrl_update_req), int'(row_valid),
+                    int'(row_cmd[2:0]), int'(row_cmd[5:3]));
+      for (int pc = 0; pc < NUM_PC; pc++)
+        if (row_valid[pc] && row_cmd[pc*3+:3] == CMD_ACT)
+          rsd_age_act(pc, bank_of(row_sid[pc*2+:2], row_bg[pc*2+:2], row_ba[pc*2+:2]), int'(row_row[pc*ROW_W+:ROW_W]));
+      if (psel && penable && pready && pwrite && !pslverr) rsd_age_apb_write(int'(paddr), pwdata, int'(pstrb));
+      if (awvalid && awready) rsd_age_aw(awaddr, int'(awlen), int'(awsize), int'(awburst));
+      if (wvalid && wready) rsd_age_w(wdata, wstrb, int'(wlast));
+      if (arvalid && arready) rsd_age_ar(int'(arid), araddr, int'(arlen), int'(arsize), int'(arburst));
+      for (int port = 0; port < NUM_PORTS; port++)
+        if (col_valid[port])
+          rsd_age_col(port, int'(col_write[port]), bank_of(col_sid[port*2+:2], col_bg[port*2+:2], col_ba[port*2+:2]),
+                      int'(col_col[port*5+:5]));
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (wdata_valid[port]) rsd_age_wdata(port, wdata_phy[port*256+:256]);
+        if (rdata_valid[port]) rsd_age_rdata(port, rdata_phy[port*256+:256]);
       end
+      if (rvalid) rsd_age_r(int'(rid), rdata, int'(rready));
+      rsd_age_clock_end();
+    end
+    message = rsd_age_message();
+    while (message.len() > 0) begin
+      violations++;
+      fail("age", message);
+      message = rsd_age_message();
     end
   end
 
-  final $display("MEASURE age %m wait_max %0d cap %0d", wait_max, cfg_age_cap);
+  final begin
+    for (int pc = 0; pc < NUM_PC; pc++)
+      $display("MEASURE age PC%0d wait_max read %0d write %0d served read %0d write %0d by copy %0d cap %0d", pc,
+               rsd_age_wait_max(pc, 0), rsd_age_wait_max(pc, 1), rsd_age_served(pc, 0), rsd_age_served(pc, 1),
+               rsd_age_by_copy(pc), rsd_age_cap());
+    $display("MEASURE age exempt %0d violations %0d", rsd_age_exempted(), violations);
+  end
 
   a_age_cap :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_over == '0 && wr_over == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) violations == 0);
 
 endmodule
 
 bind rsd_hbmc rsd_age_checker #(
+    .NUM_BANKS(NUM_BANKS),
     .QUEUE_DEPTH(QUEUE_DEPTH),
-    .TIMER_W(RSD_TIMER_W),
-    .AGE_W(RSD_AGE_W)
-) u_age_checker_pc0 (
+    .AXI_ID_W (AXI_ID_W),
+    .ROW_W    (ROW_W)
+) u_age_checker (
     .clk(clk),
-    .rst_n(rst_n_sync),
-    .cfg_age_cap(cfg_age_cap),
-    .cfg_t_xs(cfg_t_xs),
+    .rst_n(rst_n),
+    .arid(s_axi_arid),
+    .araddr(s_axi_araddr),
+    .arlen(s_axi_arlen),
+    .arsize(s_axi_arsize),
+    .arburst(s_axi_arburst),
+    .arvalid(s_axi_arvalid),
+    .arready(s_axi_arready),
+    .awaddr(s_axi_awaddr),
+    .awlen(s_axi_awlen),
+    .awsize(s_axi_awsize),
+    .awburst(s_axi_awburst),
+    .awvalid(s_axi_awvalid),
+    .awready(s_axi_awready),
+    .wdata(s_axi_wdata),
+    .wstrb(s_axi_wstrb),
+    .wlast(s_axi_wlast),
+    .wvalid(s_axi_wvalid),
+    .wready(s_axi_wready),
+    .rid(s_axi_rid),
+    .rdata(s_axi_rdata),
+    .rvalid(s_axi_rvalid),
+    .rready(s_axi_rready),
+    .psel(s_apb_psel),
+    .penable(s_apb_penable),
+    .pwrite(s_apb_pwrite),
+    .paddr(s_apb_paddr),
+    .pwdata(s_apb_pwdata),
+    .pstrb(s_apb_pstrb),
+    .pready(s_apb_pready),
+    .pslverr(s_apb_pslverr),
+    .row_valid(phy_row_valid),
+    .row_cmd(phy_row_cmd),
+    .row_sid(phy_row_sid),
+    .row_bg(phy_row_bg),
+    .row_ba(phy_row_ba),
+    .row_row(phy_row_row),
+    .col_valid(phy_col_valid),
+    .col_write(phy_col_write),
+    .col_sid(phy_col_sid),
+    .col_bg(phy_col_bg),
+    .col_ba(phy_col_ba),
+    .col_col(phy_col_col),
+    .wdata_valid(phy_wdata_valid),
+    .wdata_phy(phy_wdata),
+    .rdata_valid(phy_rdata_valid),
+    .rdata_phy(phy_rdata),
     .phy_update_req(phy_update_req),
     .phy_update_ack(phy_update_ack),
-    .ctrl_update_req(ctrl_update_req),
-    .phy_row_valid(phy_row_valid[0]),
-    .phy_row_cmd(phy_row_cmd[0*3+:3]),
-    .rd_take(g_pc[0].u_pc.u_rq.rd_take),
-    .rd_entry(g_pc[0].u_pc.u_rq.rq_rd_entry),
-    .rmw_take(g_pc[0].u_pc.u_rq.rmw_take),
-    .rmw_entry(g_pc[0].u_pc.u_rq.rq_rmw_rentry),
-    .wr_take(g_pc[0].u_pc.u_rq.wr_take),
-    .wr_entry(g_pc[0].u_pc.u_rq.wr_entry),
-    .rd_valid(g_pc[0].u_pc.u_rq.rd_valid),
-    .rd_pend(g_pc[0].u_pc.u_rq.rd_pend),
-    .wr_valid(g_pc[0].u_pc.u_rq.wr_valid),
-    .wr_pend(g_pc[0].u_pc.u_rq.wr_pend)
-);
-
-bind rsd_hbmc rsd_age_checker #(
-    .QUEUE_DEPTH(QUEUE_DEPTH),
-    .TIMER_W(RSD_TIMER_W),
-    .AGE_W(RSD_AGE_W)
-) u_age_checker_pc1 (
-    .clk(clk),
-    .rst_n(rst_n_sync),
-    .cfg_age_cap(cfg_age_cap),
-    .cfg_t_xs(cfg_t_xs),
-    .phy_update_req(phy_update_req),
-    .phy_update_ack(phy_update_ack),
-    .ctrl_update_req(ctrl_update_req),
-    .phy_row_valid(phy_row_valid[1]),
-    .phy_row_cmd(phy_row_cmd[1*3+:3]),
-    .rd_take(g_pc[1].u_pc.u_rq.rd_take),
-    .rd_entry(g_pc[1].u_pc.u_rq.rq_rd_entry),
-    .rmw_take(g_pc[1].u_pc.u_rq.rmw_take),
-    .rmw_entry(g_pc[1].u_pc.u_rq.rq_rmw_rentry),
-    .wr_take(g_pc[1].u_pc.u_rq.wr_take),
-    .wr_entry(g_pc[1].u_pc.u_rq.wr_entry),
-    .rd_valid(g_pc[1].u_pc.u_rq.rd_valid),
-    .rd_pend(g_pc[1].u_pc.u_rq.rd_pend),
-    .wr_valid(g_pc[1].u_pc.u_rq.wr_valid),
-    .wr_pend(g_pc[1].u_pc.u_rq.wr_pend)
+    .ctrl_update_req(ctrl_update_req)
 );
