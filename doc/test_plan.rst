@@ -87,6 +87,12 @@ reset_states    Reset during the table, a PHY update, a     APB in the first clo
                 controller update, a self-refresh entry     update handshake and no AXI ready before
                 and inside tXS, with requests waiting on    INIT_START, the table once per PC after each
                 the port across each reset                  reset, data of the requests accepted at READY
+age_random      Random traffic with idle gaps in three      No wait at the age cap (age checker), AGE_CAP
+                phases (reset timing set, a drawn set no    and DEBT_LIMIT clear, at least one SRE per PC,
+                slower than it under a drawn row policy,    one PHY update and one controller update in each
+                4x refresh), PHY updates with drawn holds   phase, data
+                and read latencies, UPDATE_INTERVAL of
+                3,000 to 8,000, SR_REQ pulses, SR_IDLE
 =============== =========================================== ==================================================
 
 init_skew and reset_states switch the device model's debt check off from each reset to READY. The controller
@@ -108,10 +114,31 @@ that are accepted in the first clock of READY.
 Checkers and monitors in every top-level run
 --------------------------------------------
 
-- rsd_age_checker (one per PC) measures the wait of every queue entry from the port events that the
-  specification names, leaving out update and self-refresh clocks, and fails a run in which a wait reaches a
-  cap of at least S. An entry that waits through a clock with a lower cap is left out, because registers sets
-  a cap of 16 on purpose to raise the error bit.
+- rsd_age_checker measures the wait of every chunk from the block's ports alone, with its own copy of the
+  AGE_CAP, tXS, tRFCpb and hash-mask registers taken from the APB writes, and fails a run in which a wait
+  reaches a cap of at least S. It counts clocks as the age cap section specifies, leaving out update clocks
+  and each PC's self-refresh from the clock after SRE to the SRX clock plus tXS. An entry that waits through
+  a clock with a lower cap is left out, because registers sets a cap of 16 on purpose to raise the error bit.
+
+  The port does not show when a chunk enters its PC queue, and the AXI handshake can come long before it
+  when the queue is full, so a wait measured from the handshake can pass the cap in a correct design. The
+  wait therefore starts at the earliest clock in which acceptance was possible: no earlier than the AR or AW
+  handshake or the acceptance of the chunk before it in the same PC and direction, and, for a chunk that
+  takes an entry, not before all but QUEUE_DEPTH - 1 older reads (QUEUE_DEPTH older write entries) have
+  issued their last column. Every term is a lower bound, so the start is never later than the acceptance,
+  except where identical data makes a match below ambiguous.
+
+  The wait ends at the column command that serves the chunk's last column. The column commands carry no row,
+  so the checker takes the row of the bank's last ACT. A WR is matched two clocks later by its write data: it
+  serves the oldest waiting write chunks of its column up to the youngest whose column image it carries, and
+  those chunks count as merged. A read chunk is matched when its first R beat is offered: each column it
+  touches takes the earliest unclaimed RD to that column after the handshake whose read data equals the
+  beat's bytes. A column with no such RD was served by a forwarding copy, which the port does not show, and
+  its wait ends at the R offer, so it includes the R drain. When two RDs to one column return the same data
+  the earlier is taken, which can only shorten a measured wait.
+- refresh_hot and refresh_forced_hit print refresh_stall_clocks per PC, the clocks in which a bank with a
+  waiting chunk (from its earliest acceptance to its last column, as above) is within tRFCpb of a REFpb. The
+  figure is a measurement only.
 - rsd_sr_checker fails on an SRE in clock t while a request handshaked at the AXI port in clock t - 2 or
   earlier is still outstanding.
 - rsd_slot_monitor counts every empty column slot of each PC under one cause (channel stop, no candidate,

@@ -84,8 +84,9 @@ module rsd_age_checker #(
     input int row_cmd0,
     input int row_cmd1
   );
-  import "DPI-C" function void rsd_age_act(
+  import "DPI-C" function void rsd_age_row(
     input int pc,
+    input int cmd,
     input int bank,
     input int row
   );
@@ -142,7 +143,6 @@ module rsd_age_checker #(
 
   localparam int NUM_PC = 2;
   localparam int NUM_PORTS = 4;
-  localparam logic [2:0] CMD_ACT = 3'd0;
 
   longint clock_q = 0;
   bit started = 1'b0;
@@ -168,8 +168,9 @@ module rsd_age_checker #(
       rsd_age_clock(clock_q, int'(phy_update_req || phy_update_ack || ctrl_update_req), int'(row_valid),
                     int'(row_cmd[2:0]), int'(row_cmd[5:3]));
       for (int pc = 0; pc < NUM_PC; pc++)
-        if (row_valid[pc] && row_cmd[pc*3+:3] == CMD_ACT)
-          rsd_age_act(pc, bank_of(row_sid[pc*2+:2], row_bg[pc*2+:2], row_ba[pc*2+:2]), int'(row_row[pc*ROW_W+:ROW_W]));
+        if (row_valid[pc])
+          rsd_age_row(pc, int'(row_cmd[pc*3+:3]), bank_of(row_sid[pc*2+:2], row_bg[pc*2+:2], row_ba[pc*2+:2]),
+                      int'(row_row[pc*ROW_W+:ROW_W]));
       if (psel && penable && pready && pwrite && !pslverr) rsd_age_apb_write(int'(paddr), pwdata, int'(pstrb));
       if (awvalid && awready) rsd_age_aw(awaddr, int'(awlen), int'(awsize), int'(awburst));
       if (wvalid && wready) rsd_age_w(wdata, wstrb, int'(wlast));

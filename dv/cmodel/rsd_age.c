@@ -22,6 +22,9 @@
 #define BURST_FIXED 0
 #define BURST_WRAP 2
 #define CMD_ACT 0
+#define CMD_REFPB 3
+#define NUM_BANK_SLOTS 64
+#define T_RFCPB_RESET 128u
 #define CMD_SRE 6
 #define CMD_SRX 7
 #define NONE UINT32_MAX
@@ -116,6 +119,21 @@ typedef struct {
   int last;
 } wbeat_t;
 
+// Clock intervals of one bank, start included and end excluded
+typedef struct {
+  uint64_t start;
+  uint64_t end;
+} span_t;
+
+typedef struct {
+  span_t *refresh;  // tRFCpb after each REFpb
+  size_t num_refresh;
+  size_t cap_refresh;
+  span_t *queued;  // waits of the requests to the bank
+  size_t num_queued;
+  size_t cap_queued;
+} bank_spans_t;
+
 typedef struct {
   port_cmd_t *item;
   size_t head;
@@ -130,6 +148,7 @@ static struct {
   // register shadow
   uint32_t mask[5];
   uint32_t t_xs;
+  uint32_t t_rfcpb;
   uint32_t age_cap;
   uint64_t low_cap_clock;  // last clock with a cap below S, plus one
 
@@ -193,6 +212,8 @@ static struct {
   uint64_t served[NUM_PC][2];
   uint64_t by_copy[NUM_PC];
   uint64_t exempted;
+  bank_spans_t spans[NUM_PC][NUM_BANK_SLOTS];
+  uint64_t stall[NUM_PC];
 
   char **messages;
   size_t num_messages;
@@ -425,6 +446,15 @@ static void request_done(uint32_t id, uint64_t end_clock, uint64_t end_count, in
   r->end_clock = end_clock;
   uint64_t accept = accept_bound(id);
   uint64_t wait = end_count > count_at(r->pc, accept) ? end_count - count_at(r->pc, accept) : 0;
+  {
+    int pc;
+    uint32_t key;
+    decode(r->block, &pc, &key);
+    bank_spans_t *bank = &a.spans[pc][(key >> 20) & 63u];
+    GROW(bank->queued, bank->num_queued, bank->cap_queued);
+    bank->queued[bank->num_queued].start = accept;
+    bank->queued[bank->num_queued++].end = end_clock + 1;
+  }
   if (exempt(r)) {
     a.exempted++;
     return;
@@ -523,6 +553,43 @@ static void apply_beat(const wbeat_t *beat) {
   }
 }
 
+// REFRESH STALL
+// The clocks in which a bank spends tRFCpb after a REFpb while a request to it waits, from the REFpb clock
+// to the end of tRFCpb in whole clocks. A request waits from its earliest acceptance to its last column.
+static int by_start(const void *x, const void *y) {
+  const span_t *u = (const span_t *)x;
+  const span_t *v = (const span_t *)y;
+  return u->start < v->start ? -1 : u->start > v->start;
+}
+
+static void stall_fold(void) {
+  for (int pc = 0; pc < NUM_PC; pc++) {
+    for (int b = 0; b < NUM_BANK_SLOTS; b++) {
+      bank_spans_t *bank = &a.spans[pc][b];
+      if (bank->num_queued && bank->num_refresh) {
+        qsort(bank->queued, bank->num_queued, sizeof(span_t), by_start);
+        size_t merged = 0;
+        for (size_t i = 0; i < bank->num_queued; i++) {
+          if (merged && bank->queued[i].start <= bank->queued[merged - 1].end) {
+            if (bank->queued[i].end > bank->queued[merged - 1].end) bank->queued[merged - 1].end = bank->queued[i].end;
+          } else {
+            bank->queued[merged++] = bank->queued[i];
+          }
+        }
+        for (size_t w = 0; w < bank->num_refresh; w++)
+          for (size_t i = 0; i < merged; i++) {
+            uint64_t start = bank->queued[i].start > bank->refresh[w].start ? bank->queued[i].start : bank->refresh[w].start;
+            uint64_t end = bank->queued[i].end < bank->refresh[w].end ? bank->queued[i].end : bank->refresh[w].end;
+            if (end > start) a.stall[pc] += end - start;
+          }
+      }
+      free(bank->queued);
+      free(bank->refresh);
+      memset(bank, 0, sizeof(*bank));
+    }
+  }
+}
+
 // SETUP AND RESET
 static void free_state(void) {
   for (size_t i = 0; i < a.num_columns; i++) {
@@ -563,7 +630,9 @@ void rsd_age_init(int num_banks, int queue_depth, int row_bits) {
 void rsd_age_reset(void) {
   uint64_t clock = a.clock;
   uint64_t count[NUM_PC];
+  stall_fold();
   uint64_t wait_max[NUM_PC][2], served[NUM_PC][2], by_copy[NUM_PC], exempted = a.exempted;
+  uint64_t stall[NUM_PC] = {a.stall[0], a.stall[1]};
   char **messages = a.messages;
   size_t num_messages = a.num_messages, cap_messages = a.cap_messages, next_message = a.next_message;
   int num_banks = a.num_banks, row_bits = a.row_bits, depth = a.depth;
@@ -588,6 +657,8 @@ void rsd_age_reset(void) {
   memcpy(a.served, served, sizeof(served));
   memcpy(a.by_copy, by_copy, sizeof(by_copy));
   a.exempted = exempted;
+  a.stall[0] = stall[0];
+  a.stall[1] = stall[1];
   a.messages = messages;
   a.num_messages = num_messages;
   a.cap_messages = cap_messages;
@@ -595,6 +666,7 @@ void rsd_age_reset(void) {
   a.free_rd = NONE;
   memcpy(a.mask, mask_reset, sizeof(a.mask));
   a.t_xs = T_XS_RESET;
+  a.t_rfcpb = T_RFCPB_RESET;
   a.age_cap = AGE_CAP_RESET;
   for (int pc = 0; pc < NUM_PC; pc++)
     for (int bank = 0; bank < 64; bank++) a.open_row[pc][bank] = NO_ROW;
@@ -614,6 +686,7 @@ void rsd_age_apb_write(int offset, int data, int strb) {
   uint32_t row_field = (1u << a.row_bits) - 1u;
   if (o == RSD_REG_AGE_CAP) a.age_cap = merge(a.age_cap, d, strb, AGE_CAP_FIELD);
   if (o == RSD_REG_TIMING(RSD_TIMING_XS)) a.t_xs = merge(a.t_xs, d, strb, RSD_TIMING_MAX);
+  if (o == RSD_REG_TIMING(RSD_TIMING_RFCPB)) a.t_rfcpb = merge(a.t_rfcpb, d, strb, RSD_TIMING_MAX);
   if (o == RSD_REG_MASK_PC) a.mask[0] = merge(a.mask[0], d, strb, row_field);
   if (o == RSD_REG_MASK_BG0) a.mask[1] = merge(a.mask[1], d, strb, row_field);
   if (o == RSD_REG_MASK_BG1) a.mask[2] = merge(a.mask[2], d, strb, row_field);
@@ -654,7 +727,15 @@ void rsd_age_clock(long long clock, int update, int row_valid, int row_cmd0, int
   if (a.age_cap < SERVICE_TIME) a.low_cap_clock = a.clock + 1;
 }
 
-void rsd_age_act(int pc, int bank, int row) { a.open_row[pc][bank & 63] = (uint32_t)row; }
+void rsd_age_row(int pc, int cmd, int bank, int row) {
+  if (cmd == CMD_ACT) a.open_row[pc][bank & 63] = (uint32_t)row;
+  if (cmd == CMD_REFPB) {
+    bank_spans_t *b = &a.spans[pc][bank & 63];
+    GROW(b->refresh, b->num_refresh, b->cap_refresh);
+    b->refresh[b->num_refresh].start = a.clock;
+    b->refresh[b->num_refresh++].end = a.clock + (a.t_rfcpb + 1) / 2;
+  }
+}
 
 // AXI HANDSHAKES
 void rsd_age_aw(int addr, int len, int size, int burst) {
@@ -943,6 +1024,11 @@ long long rsd_age_served(int pc, int write) { return (long long)a.served[pc & 1]
 long long rsd_age_by_copy(int pc) { return (long long)a.by_copy[pc & 1]; }
 long long rsd_age_exempted(void) { return (long long)a.exempted; }
 int rsd_age_cap(void) { return (int)a.age_cap; }
+
+long long rsd_age_stall(int pc) {
+  stall_fold();
+  return (long long)a.stall[pc & 1];
+}
 
 // Requests that still wait at the end of a test
 int rsd_age_waiting(void) {

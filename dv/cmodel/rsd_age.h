@@ -16,7 +16,7 @@ void rsd_age_apb_write(int offset, int data, int strb);
 
 // PORT EVENTS OF ONE CLOCK, IN THIS ORDER
 void rsd_age_clock(long long clock, int update, int row_valid, int row_cmd0, int row_cmd1);
-void rsd_age_act(int pc, int bank, int row);
+void rsd_age_row(int pc, int cmd, int bank, int row);
 void rsd_age_aw(int addr, int len, int size, int burst);
 void rsd_age_w(const svBitVecVal *data, const svBitVecVal *strb, int last);
 void rsd_age_ar(int id, int addr, int len, int size, int burst);
@@ -33,6 +33,7 @@ long long rsd_age_served(int pc, int write);
 long long rsd_age_by_copy(int pc);
 long long rsd_age_exempted(void);
 int rsd_age_cap(void);
+long long rsd_age_stall(int pc);
 int rsd_age_waiting(void);
 
 #ifdef __cplusplus

@@ -73,6 +73,9 @@ module rsd_ctrl_tests #(
   import rsd_model_pkg::*;
   import rsd_regs_pkg::*;
 
+  // Refresh stall kept by the age checker's model
+  import "DPI-C" function longint rsd_age_stall(input int pc);
+
   localparam int INCR = 1;
   localparam int NUM_SIDS = NUM_BANKS / 16;
   localparam int NUM_PC = 2;
@@ -1434,9 +1437,112 @@ module rsd_ctrl_tests #(
     report_debt("refresh_hot");
     $display("MEASURE refresh_hot refpb %0d/%0d refab %0d/%0d", row_count[0][CMD_REFPB], row_count[1][CMD_REFPB],
              row_count[0][CMD_REFAB], row_count[1][CMD_REFAB]);
+    report_stall("refresh_hot");
     expect_errors_clear(rsd_regs_error_debt_limit() | rsd_regs_error_age_cap(), "after the temperature steps");
     debt_watch = 0;
     require_checked(100000);
+  endtask
+
+  // Clocks in which a bank with a waiting request was in tRFCpb of a REFpb
+  function automatic void report_stall(input string what);
+    $display("MEASURE %s refresh_stall_clocks PC0 %0d PC1 %0d", what, rsd_age_stall(0), rsd_age_stall(1));
+  endfunction
+
+  // AGE BOUND UNDER UPDATES, SELF-REFRESH AND TIMING SETS
+  // Random traffic with idle gaps runs in three phases: the reset timing set at 45 C, a drawn timing set under
+  // a drawn row policy, and the reset set at 96 C (4x refresh). PHY updates with drawn holds and read
+  // latencies, controller updates every UPDATE_INTERVAL, SR_REQ pulses and the SR_IDLE timeout come and go
+  // throughout. The age checker fails the run on any wait that reaches the cap.
+  int age_phase_done;
+
+  task automatic age_phy_updates();
+    while (!age_phase_done) begin
+      clocks($urandom_range(300, 3000));
+      if (age_phase_done) break;
+      tb_top.u_phy.phy_update($urandom_range(10, UPDATE_HOLD_MAX), $urandom_range(3) == 0 ? $urandom_range(4, 24) : 0);
+    end
+  endtask
+
+  task automatic age_traffic(input int bursts, input logic [31:0] ctrl);
+    for (int b = 0; b < bursts; b++) begin
+      random_traffic($urandom_range(20, 200), 11, 60, 96);
+      case ($urandom_range(5))
+        0: begin
+          // past SR_IDLE, so both PCs enter
+          wait_idle();
+          clocks($urandom_range(600, 3000));
+        end
+        1: begin
+          reg_write(rsd_regs_ctrl(), ctrl | rsd_regs_ctrl_sr_req());
+          clocks($urandom_range(50, 2500));
+          reg_write(rsd_regs_ctrl(), ctrl);
+        end
+        2: clocks($urandom_range(10, 300));
+        default: ;
+      endcase
+    end
+    age_phase_done = 1;
+  endtask
+
+  task automatic age_phase(input int bursts, input logic [31:0] ctrl, input string what);
+    longint unsigned sre_before[NUM_PC];
+    int phy_before = update_latency.size();
+    int ctrl_before = ctrl_rises.size();
+    foreach (sre_before[pc]) sre_before[pc] = row_count[pc][CMD_SRE];
+    reg_write(rsd_regs_sr_idle(), $urandom_range(200, 500));
+    reg_write(rsd_regs_update_interval(), $urandom_range(3000, 8000));
+    tb_top.u_phy.ctrl_update_delay = $urandom_range(1, 40);
+    age_phase_done = 0;
+    fork
+      age_traffic(bursts, ctrl);
+      age_phy_updates();
+    join
+    wait_idle();
+    reg_write(rsd_regs_update_interval(), 0);
+    reg_write(rsd_regs_sr_idle(), 0);
+    reg_write(rsd_regs_ctrl(), ctrl);
+    wait_self_refresh(0, 5000, {what, " end"});
+    $display("MEASURE age_random %s SRE %0d/%0d phy_updates %0d ctrl_updates %0d", what,
+             row_count[0][CMD_SRE] - sre_before[0], row_count[1][CMD_SRE] - sre_before[1],
+             update_latency.size() - phy_before, ctrl_rises.size() - ctrl_before);
+    for (int pc = 0; pc < NUM_PC; pc++)
+      if (row_count[pc][CMD_SRE] == sre_before[pc]) fail("ctrl", $sformatf("%s: PC%0d never entered self-refresh", what, pc));
+    if (update_latency.size() == phy_before) fail("ctrl", $sformatf("%s: no PHY update was acknowledged", what));
+    if (ctrl_rises.size() == ctrl_before) fail("ctrl", $sformatf("%s: no controller update", what));
+    expect_errors_clear(rsd_regs_error_debt_limit() | rsd_regs_error_age_cap(), {"after ", what});
+  endtask
+
+  task automatic test_age_random();
+    int values[20];
+    int policy;
+    logic [31:0] ctrl;
+    start();
+    clear_monitor();
+    age_phase(40, 32'h9, "reset timing set");
+
+    // Every limit is drawn between half its reset value and the reset value, and tREFI between its reset value
+    // and half as much again, so refresh comes no more often than in the set the service time was derived for.
+    foreach (values[n]) values[n] = $urandom_range(TIMING_RESET[n], (TIMING_RESET[n] + 1) / 2);
+    values[19] = $urandom_range(TIMING_RESET[19], TIMING_RESET[19] * 3 / 2);
+    policy = $urandom_range(2);
+    ctrl = (32'(policy) << rsd_regs_ctrl_policy_shift()) | 32'h1;
+    note("ctrl", $sformatf("age_random timing set %p policy %0d", values, policy));
+    wait_idle();
+    reset_async(4);
+    release_reset();
+    for (int n = 0; n < 20; n++) reg_write(rsd_regs_timing(rsd_regs_timing_index(n)), values[n]);
+    reg_write(rsd_regs_ctrl(), 32'(policy) << rsd_regs_ctrl_policy_shift());
+    init_and_wait();
+    age_phase(40, ctrl, "drawn timing set");
+
+    wait_idle();
+    reset_async(4);
+    tb_top.temperature = 8'd96;
+    release_reset();
+    init_and_wait();
+    tb_top.u_phy.set_refresh_rate(4);
+    age_phase(40, 32'h9, "4x refresh");
+    require_checked(50000);
   endtask
 
   // REFRESH RATE STEP
@@ -1579,6 +1685,7 @@ module rsd_ctrl_tests #(
     if (hot_debt_max > DEBT_LIMIT) fail("ctrl", $sformatf("hot bank debt reached %0d", hot_debt_max));
     if (slow_windows != 0) fail("ctrl", $sformatf("the row-hit stream made no progress in %0d tick windows", slow_windows));
     report_debt("refresh_forced_hit");
+    report_stall("refresh_forced_hit");
     expect_errors_clear(rsd_regs_error_debt_limit() | rsd_regs_error_age_cap(), "after the forced refresh");
     debt_watch = 0;
     require_checked(100000);
@@ -2256,7 +2363,7 @@ module rsd_ctrl_tests #(
     case (name)
       "init_default", "init_table", "registers", "update_phy", "update_ctrl", "refresh_hot", "refresh_forced_hit",
       "self_refresh", "reset_sr", "reset_full", "counters", "init_skew", "refresh_step", "sr_rules",
-      "reset_states":
+      "reset_states", "age_random":
       return 1;
       default: return 0;
     endcase
@@ -2278,6 +2385,7 @@ module rsd_ctrl_tests #(
       "counters": test_counters();
       "init_skew": test_init_skew();
       "refresh_step": test_refresh_step();
+      "age_random": test_age_random();
       "sr_rules": test_sr_rules();
       "reset_states": test_reset_states();
       default: fail("ctrl", {"unknown test ", name});
