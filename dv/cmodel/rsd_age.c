@@ -14,7 +14,7 @@
 #define COLS 4
 #define COL_BYTES 32
 #define BLOCK_BYTES 128
-#define SERVICE_TIME 3000
+#define SERVICE_TIME 3000  // S, in counted clocks
 #define AGE_CAP_RESET 4096u
 #define AGE_CAP_FIELD 0x3fffu
 #define T_XS_RESET 288u
@@ -91,6 +91,8 @@ typedef struct {
   uint32_t *reads;  // RD records
   size_t num_reads;
   size_t cap_reads;
+  uint64_t wr_count;  // WRs seen, for the log
+  uint64_t last_wr;
 } column_t;
 
 typedef struct {
@@ -958,6 +960,8 @@ void rsd_age_wdata(int port, const svBitVecVal *data) {
   for (int b = 0; b < COL_BYTES; b++) bytes[b] = (uint8_t)(data[b / 4] >> (8 * (b % 4)));
   int served = -1;
   if (c) {
+    c->wr_count++;
+    c->last_wr = cmd.clock;
     for (size_t i = 0; i < c->num_writes; i++) {
       wcol_t *w = &c->writes[i];
       if (a.requests[w->request].start_clock >= cmd.clock) break;
@@ -994,11 +998,29 @@ void rsd_age_clock_end(void) {
     uint64_t accept = accept_bound(id);
     uint64_t wait = now > count_at(r->pc, accept) ? now - count_at(r->pc, accept) : 0;
     if (wait >= a.age_cap) {
+      char columns[256] = "";
+      size_t used = 0;
       r->reported = 1;
+      for (int col = 0; col < COLS; col++) {
+        int pc;
+        uint32_t key;
+        decode(r->block + (uint32_t)(col * COL_BYTES), &pc, &key);
+        column_t *c = column_get(key, 0);
+        if (!c) continue;
+        for (size_t i = 0; i < c->num_writes; i++) {
+          if (c->writes[i].request != id) continue;
+          char where[96];
+          key_text(key, where, sizeof(where));
+          used += (size_t)snprintf(columns + used, sizeof(columns) - used,
+                                   "; %s waits behind %zu older chunks, %llu WRs to it, the last in clock %llu", where,
+                                   i, (unsigned long long)c->wr_count, (unsigned long long)c->last_wr);
+          if (used >= sizeof(columns)) used = sizeof(columns) - 1;
+        }
+      }
       report("write chunk at %08x on PC%d handshaked in clock %llu, accepted in clock %llu at the earliest, still "
-             "waits after %llu counted clocks, cap %u",
+             "waits after %llu counted clocks, cap %u%s",
              r->block, r->pc, (unsigned long long)r->start_clock, (unsigned long long)accept,
-             (unsigned long long)wait, a.age_cap);
+             (unsigned long long)wait, a.age_cap, columns);
     }
   }
   a.num_live_writes = kept;
@@ -1028,11 +1050,4 @@ int rsd_age_cap(void) { return (int)a.age_cap; }
 long long rsd_age_stall(int pc) {
   stall_fold();
   return (long long)a.stall[pc & 1];
-}
-
-// Requests that still wait at the end of a test
-int rsd_age_waiting(void) {
-  int n = 0;
-  for (size_t i = 0; i < a.num_requests; i++) n += a.requests[i].live;
-  return n;
 }

@@ -34,7 +34,6 @@ long long rsd_age_by_copy(int pc);
 long long rsd_age_exempted(void);
 int rsd_age_cap(void);
 long long rsd_age_stall(int pc);
-int rsd_age_waiting(void);
 
 #ifdef __cplusplus
 }
