@@ -125,8 +125,10 @@ Checkers and monitors in every top-level run
   wait therefore starts at the earliest clock in which acceptance was possible: no earlier than the AR or AW
   handshake or the acceptance of the chunk before it in the same PC and direction, and, for a chunk that
   takes an entry, not before all but QUEUE_DEPTH - 1 older reads (QUEUE_DEPTH older write entries) have
-  issued their last column. Every term is a lower bound, so the start is never later than the acceptance,
-  except where identical data makes a match below ambiguous.
+  issued their last column. A read chunk always takes an entry, because only writes merge, and one read
+  entry is always kept for read-merge-write. Every term is a lower bound (older chunks whose end is still
+  unknown, or that lie more than 256 chunks back, are left out), so the start is never later than the
+  acceptance, except where identical data makes a match below ambiguous.
 
   The wait ends at the column command that serves the chunk's last column. The column commands carry no row,
   so the checker takes the row of the bank's last ACT. A WR is matched two clocks later by its write data: it
@@ -135,7 +137,9 @@ Checkers and monitors in every top-level run
   touches takes the earliest unclaimed RD to that column after the handshake whose read data equals the
   beat's bytes. A column with no such RD was served by a forwarding copy, which the port does not show, and
   its wait ends at the R offer, so it includes the R drain. When two RDs to one column return the same data
-  the earlier is taken, which can only shorten a measured wait.
+  the earlier is taken, which can only shorten a measured wait. A write chunk fails as soon as its wait
+  reaches the cap, and a read chunk fails at its R offer. A WR that carries the image of no waiting write
+  chunk also fails the run.
 - refresh_hot and refresh_forced_hit print refresh_stall_clocks per PC, the clocks in which a bank with a
   waiting chunk (from its earliest acceptance to its last column, as above) is within tRFCpb of a REFpb. The
   figure is a measurement only.

@@ -91,6 +91,7 @@ module rsd_ctrl_tests #(
   localparam int DEFAULT_WAIT = 149;  // tRFCab plus WR to PRE in whole clocks
   localparam int DEFAULT_TMRD_WAIT = 6;
   localparam int DEBT_LIMIT = 8;
+  localparam int FORCED_DEBT = 6;
 
   // Row commands on the port
   localparam int CMD_ACT = 0;
@@ -305,6 +306,8 @@ module rsd_ctrl_tests #(
   bit update_acked = 0;
   longint unsigned update_start = 0;
   int update_refabs[NUM_PC];
+  int update_forced[NUM_PC];  // banks at the forced level when the request rose, for the log
+  int update_refpbs[NUM_PC];
   int update_latency[$];
   int update_bound[$];
   bit prev_update_req = 0;
@@ -418,6 +421,7 @@ module rsd_ctrl_tests #(
           if (event_.cmd == CMD_REFPB) bank_refreshes[pc][event_.bank]++;
           if (event_.cmd == CMD_REFAB) for (int bank = 0; bank < 64; bank++) bank_refreshes[pc][bank]++;
           if (event_.cmd == CMD_REFAB && update_open && !update_acked) update_refabs[pc]++;
+          if (event_.cmd == CMD_REFPB && update_open && !update_acked) update_refpbs[pc]++;
           if (event_.cmd == CMD_SRE) sre_clocks[pc].push_back(cycle);
           if (event_.cmd == CMD_SRX) srx_clocks[pc].push_back(cycle);
 
@@ -460,6 +464,12 @@ module rsd_ctrl_tests #(
         update_acked = 0;
         update_start = cycle;
         update_refabs = '{default: 0};
+        update_refpbs = '{default: 0};
+        for (int pc = 0; pc < NUM_PC; pc++) begin
+          update_forced[pc] = 0;
+          for (int bank = 0; bank < NUM_BANKS; bank++)
+            if (tb_top.u_phy.refresh_debt(pc, bank) >= FORCED_DEBT) update_forced[pc]++;
+        end
       end
       if (update_open && !update_acked && tb_top.phy_update_ack) begin
         int latency;
@@ -468,8 +478,10 @@ module rsd_ctrl_tests #(
         update_latency.push_back(latency);
         update_bound.push_back(current_ack_bound());
         if (latency > current_ack_bound())
-          fail("ctrl", $sformatf("phy_update_ack %0d clocks after the request, bound %0d (%0d/%0d REFab first)",
-                                 latency, current_ack_bound(), update_refabs[0], update_refabs[1]));
+          fail("ctrl", $sformatf({"phy_update_ack %0d clocks after the request, bound %0d (%0d/%0d REFab and %0d/%0d ",
+                                  "REFpb first, %0d/%0d banks at the forced level at the request)"}, latency,
+                                 current_ack_bound(), update_refabs[0], update_refabs[1], update_refpbs[0],
+                                 update_refpbs[1], update_forced[0], update_forced[1]));
       end
       if (update_open && !update_acked && cycle - update_start == ACK_BOUND_MAX + 1)
         fail("ctrl", $sformatf("no phy_update_ack within %0d clocks", ACK_BOUND_MAX));
