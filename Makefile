@@ -33,7 +33,6 @@ ASAP7_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,fakeregfile_32x
 # linted alone at the formal size of 4 banks and 4 entries.
 BUILDS := 16_8 16_32 32_8 32_16 32_32 48_8 48_32
 MACRO_BUILDS := 16_8 48_32
-ELAB_BUILDS := 48_32 16_8
 RTL_FILES = $(shell grep -E '\.v$$' $(RTL_LIST) 2>/dev/null)
 SMALL_UNITS = $(filter-out rsd_hbmc,$(basename $(notdir $(shell grep -lE 'parameter integer (NUM_BANKS|QUEUE_DEPTH)' $(RTL_FILES) /dev/null))))
 small_params = $(if $(shell grep -l 'parameter integer NUM_BANKS' rtl/$(1).v),-GNUM_BANKS=4) $(if $(shell grep -l 'parameter integer QUEUE_DEPTH' rtl/$(1).v),-GQUEUE_DEPTH=4)
@@ -101,26 +100,50 @@ lint-format: $(RTL_LIST) FORCE
 	done; [ $$status -eq 0 ] || echo "fix with: verible-verilog-format --inplace FILE"; exit $$status
 
 # ELABORATION
-# The full-size run holds about 7 GB in Yosys and the small runs under 1 GB, so they run side by side.
-# The macro mapping is elaborated at the small size only (make synth maps the full size).
-ELAB_TARGETS := $(foreach b,$(ELAB_BUILDS),elab-$(b)) elab-macros-16_8
+# read_slang flattens everything below the top it is given. The sizes of ELAB_FLAT_BUILDS are read whole,
+# so the check there also finds loops through module ports. The sizes of ELAB_UNIT_BUILDS are read one unit
+# at a time, each unit flat, and rsd_pc and rsd_hbmc with their units as black boxes. Every module is then
+# checked at that size, the two pseudo-channels cost one, and the runs spread over the job slots. A whole
+# read of the full size took 18 minutes in one Yosys process. The macro mapping is elaborated at the small
+# size only (make synth maps the full size).
+ELAB_FLAT_BUILDS := 16_8
+ELAB_UNIT_BUILDS := 48_32
+PC_UNITS := rsd_rq rsd_sched rsd_bank rsd_ref rsd_rmw
+TOP_UNITS := rsd_csr rsd_axi rsd_init rsd_pc
+ELAB_UNITS := $(PC_UNITS) $(filter-out rsd_pc,$(TOP_UNITS)) rsd_pc rsd_hbmc
+ELAB_TARGETS := $(foreach b,$(ELAB_UNIT_BUILDS),$(foreach u,$(ELAB_UNITS),elab-$(b)-$(u))) \
+  $(foreach b,$(ELAB_FLAT_BUILDS),elab-$(b)) elab-macros-16_8
+elab_blackboxes = $(if $(filter rsd_pc,$(1)),$(PC_UNITS),$(if $(filter rsd_hbmc,$(1)),$(TOP_UNITS)))
+elab_params = $(if $(shell grep -l 'parameter integer NUM_BANKS' rtl/$(1).v),-G NUM_BANKS=$(call banks,$(2))) \
+  $(if $(shell grep -l 'parameter integer QUEUE_DEPTH' rtl/$(1).v),-G QUEUE_DEPTH=$(call depth,$(2)))
 
 elab: $(RTL_LIST) $(ELAB_TARGETS)
-	@echo "elab passed: $(words $(ELAB_TARGETS)) builds"
+	@echo "elab passed: $(words $(ELAB_TARGETS)) runs"
 
 elab-%: $(RTL_LIST) FORCE
 	@mkdir -p $(BUILD)/elab
 	@echo "yosys elaboration rsd_hbmc $*"
-	@NUM_BANKS=$(call banks,$*) QUEUE_DEPTH=$(call depth,$*) RTL_LIST=$(RTL_LIST) MACRO_LIBS= \
-	  yosys -c syn/elab.tcl > $(BUILD)/elab/elab_$*.log 2>&1 \
+	@ELAB_TOP=rsd_hbmc ELAB_PARAMS="$(call elab_params,rsd_hbmc,$*)" ELAB_BLACKBOXES= \
+	  RTL_LIST=$(RTL_LIST) MACRO_LIBS= yosys -c syn/elab.tcl > $(BUILD)/elab/elab_$*.log 2>&1 \
 	  || { tail -40 $(BUILD)/elab/elab_$*.log; exit 1; }
+
+define elab_unit_rule
+elab-$(1)-$(2): $(RTL_LIST) FORCE
+	@mkdir -p $(BUILD)/elab
+	@echo "yosys elaboration $(2) $(1)"
+	@ELAB_TOP=$(2) ELAB_PARAMS="$(call elab_params,$(2),$(1))" ELAB_BLACKBOXES="$(call elab_blackboxes,$(2))" \
+	  RTL_LIST=$(RTL_LIST) MACRO_LIBS= yosys -c syn/elab.tcl > $(BUILD)/elab/elab_$(1)_$(2).log 2>&1 \
+	  || { tail -40 $(BUILD)/elab/elab_$(1)_$(2).log; exit 1; }
+endef
+
+$(foreach b,$(ELAB_UNIT_BUILDS),$(foreach u,$(ELAB_UNITS),$(eval $(call elab_unit_rule,$(b),$(u)))))
 
 elab-macros-%: $(RTL_LIST) FORCE
 	@mkdir -p $(BUILD)/elab
 	@ls $(ASAP7_LIBS) > /dev/null || { echo "ERROR: ASAP7 macro libraries not found, is FLOW_HOME set?" >&2; exit 1; }
 	@echo "yosys elaboration rsd_hbmc $* with ASAP7 macros"
-	@NUM_BANKS=$(call banks,$*) QUEUE_DEPTH=$(call depth,$*) RTL_LIST=$(RTL_LIST) MACRO_LIBS="$(ASAP7_LIBS)" \
-	  yosys -c syn/elab.tcl > $(BUILD)/elab/elab_macros_$*.log 2>&1 \
+	@ELAB_TOP=rsd_hbmc ELAB_PARAMS="$(call elab_params,rsd_hbmc,$*)" ELAB_BLACKBOXES= \
+	  RTL_LIST=$(RTL_LIST) MACRO_LIBS="$(ASAP7_LIBS)" yosys -c syn/elab.tcl > $(BUILD)/elab/elab_macros_$*.log 2>&1 \
 	  || { tail -40 $(BUILD)/elab/elab_macros_$*.log; exit 1; }
 
 # TESTS
@@ -133,21 +156,31 @@ TEST_SPECS := $(shell cat $(TEST_LISTS) 2>/dev/null | awk '\
   { print NR ":" $$1 ":" $$2 "_" $$3 ":" $$4 ":" $$5 ":" (NF == 6); next } \
   { print NR ":BAD" }')
 spec = $(word $(2),$(subst :, ,$(1)))
-TEST_RESULTS := $(foreach s,$(TEST_SPECS),$(BUILD)/tests/line$(call spec,$(s),1).result)
+# A result is named after every field of its line, so a result left by other lists is never taken for it.
+result = $(BUILD)/tests/line$(call spec,$(1),1)$(if $(filter BAD,$(call spec,$(1),2)),,_$(call spec,$(1),2)_$(call \
+  spec,$(1),3)_seed$(call spec,$(1),4)_$(call spec,$(1),5)).result
+TEST_RESULTS := $(foreach s,$(TEST_SPECS),$(call result,$(s)))
 UNIT_RESULTS := $(foreach d,$(UNIT_DIRS),$(BUILD)/tests/unit_$(notdir $(d)).result)
 TB_FILES = $(BIND_FILES) -f $(TB_LIST) $(CMODEL_FILES)
 
-# One model per configuration, each built in its own folder. Verilator only writes the C++, and its
-# makefile runs as part of this make, so the compile jobs of every model share the job slots of JOBS.
-# VERILATOR_JOBS, when set, gives each model its own count of jobs instead. The RTL is compiled at -O1,
-# the code that runs once at -O0, and the test tasks at -O0 as well (dv/tb/tb_build.mk says why).
+# One model per configuration, each built in its own folder, serves both make test and make coverage. It
+# carries the line, branch and cover-point counters, and every test run leaves its coverage data beside its
+# log. Verilator only writes the C++, and its makefile runs as part of this make, so the compile jobs of
+# every model share the job slots of JOBS. VERILATOR_JOBS, when set, gives each model its own count of jobs
+# instead. The RTL is compiled at -O1, the code that runs once at -O0, and the test tasks at -O0 as well
+# (dv/tb/tb_build.mk says why).
 TB_BUILD_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 -f $(CURDIR)/dv/tb/tb_build.mk
+TB_COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
 
-$(BUILD)/tb_%/Vtb_top: $(RTL_LIST) $(TB_LIST) $(SOURCES) dv/tb/tb_build.mk
+# Case files and test lists are read when a test runs, so they are inputs of the runs, not of the models.
+RUN_INPUTS = $(filter %.case %.list,$(SOURCES))
+MODEL_INPUTS = $(filter-out $(RUN_INPUTS),$(SOURCES)) dv/coverage/coverage.vlt
+
+$(BUILD)/tb_%/Vtb_top: $(RTL_LIST) $(TB_LIST) $(MODEL_INPUTS) dv/tb/tb_build.mk
 	@mkdir -p $(@D)
 	@echo "building testbench $*"
-	@verilator --cc --exe --main --timing --assert -Wno-fatal --top-module tb_top $(VERILATOR_FLAGS) \
-	  -Irtl/include --timescale 1ps/1ps -f $(RTL_LIST) $(TB_FILES) \
+	@verilator --cc --exe --main --timing --assert -Wno-fatal --top-module tb_top $(TB_COVERAGE_FLAGS) \
+	  $(VERILATOR_FLAGS) -Irtl/include --timescale 1ps/1ps -f $(RTL_LIST) $(TB_FILES) \
 	  +define+RSD_NUM_BANKS=$(call banks,$*) +define+RSD_QUEUE_DEPTH=$(call depth,$*) \
 	  --Mdir $(@D) > $(@D)/build.log 2>&1 \
 	  || { tail -60 $(@D)/build.log; echo "ERROR: testbench $* failed to build, see $(@D)/build.log" >&2; exit 1; }
@@ -155,14 +188,17 @@ $(BUILD)/tb_%/Vtb_top: $(RTL_LIST) $(TB_LIST) $(SOURCES) dv/tb/tb_build.mk
 	  >> $(@D)/build.log 2>&1 \
 	  || { tail -60 $(@D)/build.log; echo "ERROR: testbench $* failed to build, see $(@D)/build.log" >&2; exit 1; }
 
-# A test passes only when it exits 0 and prints its pass line. A wall-clock
-# time-out is a failure.
+# A test passes only when it exits 0 and prints its pass line. A wall-clock time-out is a failure. A run
+# is repeated only when its model, a test list or a case file changed, because a run on a fixed seed gives
+# the same result, so make coverage after make test reads the runs of make test.
 define test_rule
-$(BUILD)/tests/line$(call spec,$(1),1).result: $(BUILD)/tb_$(call spec,$(1),3)/Vtb_top FORCE
+$(call result,$(1)): $(BUILD)/tb_$(call spec,$(1),3)/Vtb_top $(RUN_INPUTS)
 	@mkdir -p $$(@D)
-	@log=$$(@:.result=.log); label="$(call spec,$(1),2) $(call spec,$(1),3) seed $(call spec,$(1),4)"; \
-	rc=0; timeout $(TEST_TIMEOUT) $$< +TEST=$(call spec,$(1),2) +SEED=$(call spec,$(1),4) \
-	  +WATCHDOG=$(call spec,$(1),5) > $$$$log 2>&1 || rc=$$$$?; \
+	@log=$$(@:.result=.log); data=$$(@:.result=.dat); rm -f $$$$data; \
+	label="$(call spec,$(1),2) $(call spec,$(1),3) seed $(call spec,$(1),4)"; \
+	rc=0; /usr/bin/time -f 'cpu %U %S' -o $$(@:.result=.time) timeout $(TEST_TIMEOUT) $$< \
+	  +TEST=$(call spec,$(1),2) +SEED=$(call spec,$(1),4) +WATCHDOG=$(call spec,$(1),5) \
+	  +verilator+coverage+file+$$$$data > $$$$log 2>&1 || rc=$$$$?; \
 	if [ $$$$rc -eq 0 ] && grep -qE 'TEST PASSED $(call spec,$(1),2)([[:space:]]|$$$$)' $$$$log; then \
 	  status=$(if $(filter 1,$(call spec,$(1),6)),pass-known,pass); \
 	else \
@@ -173,7 +209,7 @@ $(BUILD)/tests/line$(call spec,$(1),1).result: $(BUILD)/tb_$(call spec,$(1),3)/V
 endef
 
 define bad_line_rule
-$(BUILD)/tests/line$(call spec,$(1),1).result: FORCE
+$(call result,$(1)): FORCE
 	@mkdir -p $$(@D)
 	@echo "fail line $(call spec,$(1),1) of the test lists does not parse" > $$@
 endef
@@ -236,61 +272,24 @@ $(BUILD)/formal/%.result: dv/formal/%.sby FORCE
 	else echo "FAIL formal $*, see $(BUILD)/formal/$*.log" > $@; fi
 
 # COVERAGE
-# Every line of every test list runs on a model built with line, branch and
-# cover-point counters. Data of passing runs is merged, annotated and checked by
-# dv/coverage/report.py. A failed run, a run without a data file or a figure below
-# its target fails the target.
+# The coverage data of every passing run of make test is merged, annotated and checked by
+# dv/coverage/report.py, and make test runs first where its runs are missing or out of date. A failed run,
+# a passing run without a data file or a figure below its target fails the target. A run of a line marked
+# known that fails is left out.
 COV := $(BUILD)/coverage
-COV_TIMEOUT ?= 3600
-COV_LISTS = $(wildcard $(TESTS_LIST) dv/tests/ctrl_tests.list dv/tests/cases/cases.list)
-COV_SPECS := $(shell for list in $(COV_LISTS); do awk -v tag=$$(basename $$list .list) '\
-  { sub(/#.*/, "") } NF == 0 { next } \
-  (NF == 5 || (NF == 6 && $$6 == "known")) && $$2 ~ /^[0-9]+$$/ && $$3 ~ /^[0-9]+$$/ && \
-  $$4 ~ /^[0-9]+$$/ && $$5 ~ /^[0-9]+$$/ && $$1 ~ /^[A-Za-z0-9_]+$$/ \
-  { print tag "_" NR ":" $$1 ":" $$2 "_" $$3 ":" $$4 ":" $$5 ":" (NF == 6); next } \
-  { print tag "_" NR ":BAD" }' $$list; done)
-COV_RESULTS := $(foreach s,$(COV_SPECS),$(COV)/runs/$(call spec,$(s),1).result)
-COV_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
 
-$(COV)/tb_%/Vtb_top: $(RTL_LIST) $(TB_LIST) $(SOURCES) dv/coverage/coverage.vlt
-	@mkdir -p $(@D)
-	@echo "building coverage testbench $*"
-	@MAKEFLAGS= verilator --binary --timing --assert -Wno-fatal -j $(or $(VERILATOR_JOBS),2) --top-module tb_top $(COV_FLAGS) \
-	  -Irtl/include -f $(RTL_LIST) $(TB_FILES) -CFLAGS -O2 \
-	  +define+RSD_NUM_BANKS=$(call banks,$*) +define+RSD_QUEUE_DEPTH=$(call depth,$*) \
-	  --Mdir $(@D) > $(@D)/build.log 2>&1 \
-	  || { tail -60 $(@D)/build.log; echo "ERROR: coverage testbench $* failed to build, see $(@D)/build.log" >&2; exit 1; }
-
-# A run counts only when it passes and leaves its data file.
-define cov_rule
-$(COV)/runs/$(call spec,$(1),1).result: $(COV)/tb_$(call spec,$(1),3)/Vtb_top FORCE
-	@mkdir -p $$(@D)
-	@log=$$(@:.result=.log); data=$$(@:.result=.dat); rm -f $$$$data; \
-	label="$(call spec,$(1),1) $(call spec,$(1),2) $(call spec,$(1),3) seed $(call spec,$(1),4)"; \
-	rc=0; timeout $(COV_TIMEOUT) $$< +TEST=$(call spec,$(1),2) +SEED=$(call spec,$(1),4) \
-	  +WATCHDOG=$(call spec,$(1),5) +verilator+coverage+file+$$$$data > $$$$log 2>&1 || rc=$$$$?; \
-	if [ $$$$rc -eq 0 ] && grep -qE 'TEST PASSED $(call spec,$(1),2)([[:space:]]|$$$$)' $$$$log; then \
-	  if [ -s $$$$data ]; then status=pass; else status=fail; label="$$$$label (no coverage data)"; fi; \
-	else \
-	  status=$(if $(filter 1,$(call spec,$(1),6)),known,fail); \
-	  [ $$$$rc -ne 124 ] || label="$$$$label (wall-clock time-out)"; \
-	fi; \
-	echo "$$$$status $$$$label" > $$@
-endef
-
-define cov_bad_line_rule
-$(COV)/runs/$(call spec,$(1),1).result: FORCE
-	@mkdir -p $$(@D)
-	@echo "fail line $(call spec,$(1),1) of a test list does not parse" > $$@
-endef
-
-$(foreach s,$(filter-out %:BAD,$(COV_SPECS)),$(eval $(call cov_rule,$(s))))
-$(foreach s,$(filter %:BAD,$(COV_SPECS)),$(eval $(call cov_bad_line_rule,$(s))))
-
-coverage: $(COV_RESULTS)
-	@test -n "$(strip $(COV_RESULTS))" || { echo "ERROR: no test to run for coverage" >&2; exit 1; }
-	@cat $(COV_RESULTS) > $(COV)/runs.txt
-	@awk '$$1 == "pass" { print FILENAME }' $(COV_RESULTS) | sed 's/\.result$$/.dat/' > $(COV)/merged.list
+coverage: $(TEST_RESULTS)
+	@test -n "$(strip $(TEST_RESULTS))" || { echo "ERROR: no test to run for coverage" >&2; exit 1; }
+	@mkdir -p $(COV)
+	@cat $(TEST_RESULTS) > $(COV)/runs.txt
+	@rm -f $(COV)/merged.list; status=0; \
+	for result in $(TEST_RESULTS); do \
+	  case "$$(cut -d' ' -f1 $$result)" in \
+	    pass|pass-known) \
+	      if [ -s $${result%.result}.dat ]; then echo $${result%.result}.dat >> $(COV)/merged.list; \
+	      else echo "ERROR: $$result passed without coverage data" >&2; status=1; fi;; \
+	  esac; \
+	done; exit $$status
 	@test -s $(COV)/merged.list || { echo "ERROR: no run passed, nothing to merge" >&2; exit 1; }
 	@rm -rf $(COV)/annotated $(COV)/merged.dat
 	@verilator_coverage --write $(COV)/merged.dat $$(cat $(COV)/merged.list)
@@ -299,8 +298,7 @@ coverage: $(COV_RESULTS)
 	@status=0; python3 dv/coverage/report.py --data $(COV)/merged.dat --rtl-list $(RTL_LIST) \
 	  --exclusions dv/coverage/exclusions.txt --plan doc/test_plan.rst \
 	  --details $(COV)/uncovered.txt | tee $(COV)/report.txt || status=1; \
-	awk '{ print toupper($$1) "  " substr($$0, index($$0, " ") + 1) } \
-	  $$1 == "pass" { passed++ } $$1 == "fail" { failed++ } $$1 == "known" { known++ } \
+	awk '$$1 == "pass" || $$1 == "pass-known" { passed++ } $$1 == "fail" { failed++ } $$1 == "known" { known++ } \
 	  END { line = sprintf("coverage runs: %d passed, %d failed", passed, failed); \
 	    if (known) line = line sprintf(", %d known failures left out", known); print line; exit (failed > 0) }' \
 	  $(COV)/runs.txt || status=1; \

@@ -141,10 +141,11 @@ the limits.
 Coverage
 --------
 
-make coverage builds one model per configuration of the lists with Verilator line and branch counters and the
-cover points, runs every line of the three lists, and merges the data of the runs that pass. A run that fails
-is listed and fails the target, and a test marked known in its list is left out of the merge while it fails.
-dv/coverage/report.py then reads the merged data and fails the target when any of these holds:
+The testbench models of make test carry Verilator line and branch counters and the cover points, so every
+test run leaves a coverage data file and no model is built twice. make coverage merges the data of the runs of
+all four lists that pass, and runs make test first where a run is missing or older than its model. A run that
+fails is listed and fails the target, and a test marked known in its list is left out of the merge while it
+fails. dv/coverage/report.py then reads the merged data and fails the target when any of these holds:
 
 - line coverage of rtl/ is below 90%,
 - branch coverage of rtl/ is below 90%,
@@ -164,8 +165,10 @@ line count and every branch arm whose statements all lie in it out of the branch
 Cover points
 ------------
 
-The cover points are cover properties in dv/bind/rsd_cover.sv. They are bound to the RTL modules and read only
-their ports, so internal renames leave them intact. Each is counted over both pseudo-channels.
+The cover points are cover properties in dv/bind/rsd_cover.sv. They are bound to the RTL modules and read
+their ports, so internal renames leave them intact, except for the mode switch points, which read the switch
+terms inside rsd_sched because the cause of a switch is not visible at its ports. Each point is counted over
+both pseudo-channels.
 
 =============================== ============ =============================================================
 Cover point                     Module       Hit when
@@ -174,6 +177,7 @@ Cover point                     Module       Hit when
 ``dual_slot_write``             rsd_sched    Both column slots carry a WR in one clock
 ``group_consecutive_clocks``    rsd_sched    A bank group takes a column in two consecutive clocks
 ``one_group_contention``        rsd_sched    Two or more issuable row-hit read columns, all in one bank group
+``one_group_both_slots``        rsd_sched    Both column slots issue while the row hits sit in one bank group
 ``turnaround_read_to_write``    rsd_sched    A WR follows a RD as the next column command
 ``turnaround_write_to_read``    rsd_sched    A RD follows a WR as the next column command
 ``write_drain_start``           rsd_sched    The scheduler enters write mode
@@ -182,10 +186,19 @@ Cover point                     Module       Hit when
 ``urgent_read``                 rsd_sched    A read entry has turned urgent
 ``urgent_write``                rsd_sched    A write entry has turned urgent
 ``mode_register_write``         rsd_sched    An MRS goes out on the row slot
+``mode_write_urgent``           rsd_sched    Write mode is entered for an urgent write
+``mode_write_alternate``        rsd_sched    Write mode is entered after the dwell with urgent entries both ways
+``mode_write_watermark``        rsd_sched    Write mode is entered at the high watermark with reads waiting
+``mode_write_no_reads``         rsd_sched    Write mode is entered because no read can issue
+``mode_read_urgent``            rsd_sched    Read mode is entered for an urgent read
+``mode_read_alternate``         rsd_sched    Read mode is entered after the dwell with urgent entries both ways
+``mode_read_watermark``         rsd_sched    Read mode is entered at the low watermark with writes waiting
+``mode_read_no_writes``         rsd_sched    Read mode is entered because no write can issue
 ``forward_copy``                rsd_rq       A read is set to copy its column from a write entry
 ``write_merge``                 rsd_rq       A write chunk merges into a queued write entry
 ``held_column_position``        rsd_rq       A column position is held free for a starved copy
 ``reset_full_queue``            rsd_rq       Reset arrives after a queue had no free entry for 16 clocks
+``partial_write_on_read``       rsd_rq       A partial write chunk arrives for a column a queued read has not read
 ``rmw_start``                   rsd_rmw      A read-merge-write read is allocated
 ``rmw_waits_for_entry``         rsd_rmw      A partial write waits for a read entry
 ``rmw_merge_copy``              rsd_rmw      Read data is merged into its write entry
@@ -197,14 +210,22 @@ Cover point                     Module       Hit when
 ``refpb_forced``                rsd_ref      A REFpb at the forced debt level
 ``refab_fallback``              rsd_ref      A REFab from the all-bank fallback or self-refresh entry
 ``forced_precharge``            rsd_ref      A PRE that closes a bank for a forced refresh
+``forced_refresh_busy_bank``    rsd_ref      A forced REFpb goes to a bank that queued requests wait for
 ``rate_1x``                     rsd_ref      Refresh runs at the 1x rate
 ``rate_2x``                     rsd_ref      Refresh runs at the 2x rate
 ``rate_4x``                     rsd_ref      Refresh runs at the 4x rate
 ``rate_falls``                  rsd_ref      The rate steps down after the sensor cools
 ``self_refresh_entry``          rsd_ref      The pseudo-channel enters self-refresh
 ``self_refresh_exit``           rsd_ref      The pseudo-channel leaves self-refresh
+``refresh_pre``                 rsd_ref      rsd_ref issues a PRE
+``refresh_prea``                rsd_ref      rsd_ref issues a PREA
+``refresh_sre``                 rsd_ref      rsd_ref issues an SRE
+``refresh_srx``                 rsd_ref      rsd_ref issues an SRX
 ``init_complete``               rsd_init     READY is set at the end of the table
 ``phy_update``                  rsd_init     phy_update_ack answers a PHY update request
 ``controller_update``           rsd_init     The PHY acknowledges a controller update request
+``init_table_prea``             rsd_init     A PREA entry of the init table is issued
+``init_table_refab``            rsd_init     A REFab entry of the init table is issued
+``init_table_mrs``              rsd_init     An MRS entry of the init table is issued
 ``apb_error``                   rsd_csr      An APB access ends with PSLVERR
 =============================== ============ =============================================================

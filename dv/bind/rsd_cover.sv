@@ -101,6 +101,8 @@ module rsd_sched_cover #(
   cover property (@(posedge clk) disable iff (!rst_n) group_again);
   one_group_contention :
   cover property (@(posedge clk) disable iff (!rst_n) one_group_busy);
+  one_group_both_slots :
+  cover property (@(posedge clk) disable iff (!rst_n) one_group_busy && &sc_col_valid);
   turnaround_read_to_write :
   cover property (@(posedge clk) disable iff (!rst_n) |sc_col_valid && last_known_q && !last_write_q && |(sc_col_valid & sc_col_write));
   turnaround_write_to_read :
@@ -120,12 +122,58 @@ module rsd_sched_cover #(
 
 endmodule
 
+// READ/WRITE MODE SWITCHES
+// The cause of a switch is not visible at the ports, so this module is bound
+// to the switch terms inside rsd_sched. A rename there breaks the build.
+module rsd_sched_mode_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic to_write,
+    input logic to_read,
+    input logic rd_live,
+    input logic wr_live,
+    input logic rd_urgent_live,
+    input logic wr_urgent_live
+);
+
+  mode_write_urgent :
+  cover property (@(posedge clk) disable iff (!rst_n) to_write && wr_urgent_live && !rd_urgent_live);
+  mode_write_alternate :
+  cover property (@(posedge clk) disable iff (!rst_n) to_write && wr_urgent_live && rd_urgent_live);
+  mode_write_watermark :
+  cover property (@(posedge clk) disable iff (!rst_n) to_write && !wr_urgent_live && rd_live);
+  mode_write_no_reads :
+  cover property (@(posedge clk) disable iff (!rst_n) to_write && !wr_urgent_live && !rd_live);
+  mode_read_urgent :
+  cover property (@(posedge clk) disable iff (!rst_n) to_read && rd_urgent_live && !wr_urgent_live);
+  mode_read_alternate :
+  cover property (@(posedge clk) disable iff (!rst_n) to_read && rd_urgent_live && wr_urgent_live);
+  mode_read_watermark :
+  cover property (@(posedge clk) disable iff (!rst_n) to_read && !rd_urgent_live && wr_live);
+  mode_read_no_writes :
+  cover property (@(posedge clk) disable iff (!rst_n) to_read && !rd_urgent_live && !wr_live);
+
+endmodule
+
 // REQUEST QUEUES
-module rsd_rq_cover (
+module rsd_rq_cover #(
+    parameter int QUEUE_DEPTH = 32,
+    parameter int ROW_W = 15
+) (
     input logic clk,
     input logic rst_n,
     input logic rq_rd_ready,
     input logic rq_wr_ready,
+    input logic axi_wr_valid,
+    input logic [5:0] axi_wr_bank,
+    input logic [ROW_W-1:0] axi_wr_row,
+    input logic [2:0] axi_wr_chunk,
+    input logic [3:0] axi_wr_mask,
+    input logic [127:0] axi_wr_strb,
+    input logic [QUEUE_DEPTH*4-1:0] rq_rd_pend,
+    input logic [QUEUE_DEPTH*6-1:0] rq_rd_bank,
+    input logic [QUEUE_DEPTH*ROW_W-1:0] rq_rd_row,
+    input logic [QUEUE_DEPTH*3-1:0] rq_rd_chunk,
     input logic [3:0] rq_hold_pos,
     input logic [7:0] rq_stat_forward,
     input logic rq_stat_merge
@@ -141,6 +189,18 @@ module rsd_rq_cover (
     else if (full_clocks_q != 5'd31) full_clocks_q <= full_clocks_q + 5'd1;
   end
 
+  // PARTIAL WRITE ON A WAITING READ
+  logic partial_on_read;
+  always_comb begin
+    partial_on_read = 1'b0;
+    for (int column = 0; column < 4; column++)
+      if (axi_wr_mask[column] && !(&axi_wr_strb[column*32+:32]))
+        for (int entry = 0; entry < QUEUE_DEPTH; entry++)
+          if (rq_rd_pend[entry*4+column] && rq_rd_bank[entry*6+:6] == axi_wr_bank &&
+              rq_rd_row[entry*ROW_W+:ROW_W] == axi_wr_row && rq_rd_chunk[entry*3+:3] == axi_wr_chunk)
+            partial_on_read = 1'b1;
+  end
+
   forward_copy :
   cover property (@(posedge clk) disable iff (!rst_n) |rq_stat_forward);
   write_merge :
@@ -149,6 +209,8 @@ module rsd_rq_cover (
   cover property (@(posedge clk) disable iff (!rst_n) |rq_hold_pos);
   reset_full_queue :
   cover property (@(posedge clk) !rst_n && int'(full_clocks_q) >= FULL_CLOCKS);
+  partial_write_on_read :
+  cover property (@(posedge clk) disable iff (!rst_n) axi_wr_valid && rq_wr_ready && partial_on_read);
 
 endmodule
 
@@ -246,10 +308,17 @@ module rsd_axi_rob_cover #(
 endmodule
 
 // REFRESH
-module rsd_ref_cover (
+module rsd_ref_cover #(
+    parameter int QUEUE_DEPTH = 32
+) (
     input logic clk,
     input logic rst_n,
     input logic init_ref_enable,
+    input logic [QUEUE_DEPTH*4-1:0] rq_rd_pend,
+    input logic [QUEUE_DEPTH*6-1:0] rq_rd_bank,
+    input logic [QUEUE_DEPTH*4-1:0] rq_wr_pend,
+    input logic [QUEUE_DEPTH*6-1:0] rq_wr_bank,
+    input logic [5:0] sc_ref_bank,
     input logic sc_ref_ack,
     input logic [2:0] sc_ref_cmd,
     input logic ref_req_forced,
@@ -258,11 +327,24 @@ module rsd_ref_cover (
 );
 
   localparam logic [2:0] CMD_PRE = 3'd1;
+  localparam logic [2:0] CMD_PREA = 3'd2;
   localparam logic [2:0] CMD_REFPB = 3'd3;
   localparam logic [2:0] CMD_REFAB = 3'd4;
+  localparam logic [2:0] CMD_SRE = 3'd6;
+  localparam logic [2:0] CMD_SRX = 3'd7;
   localparam logic [1:0] RATE_1X = 2'd0;
   localparam logic [1:0] RATE_2X = 2'd1;
   localparam logic [1:0] RATE_4X = 2'd2;
+
+  // REQUESTS QUEUED FOR THE REFRESHED BANK
+  logic bank_queued;
+  always_comb begin
+    bank_queued = 1'b0;
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      if (|rq_rd_pend[entry*4+:4] && rq_rd_bank[entry*6+:6] == sc_ref_bank) bank_queued = 1'b1;
+      if (|rq_wr_pend[entry*4+:4] && rq_wr_bank[entry*6+:6] == sc_ref_bank) bank_queued = 1'b1;
+    end
+  end
 
   refpb_unforced :
   cover property (@(posedge clk) disable iff (!rst_n) sc_ref_ack && sc_ref_cmd == CMD_REFPB && !ref_req_forced);
@@ -272,6 +354,9 @@ module rsd_ref_cover (
   cover property (@(posedge clk) disable iff (!rst_n) sc_ref_ack && sc_ref_cmd == CMD_REFAB);
   forced_precharge :
   cover property (@(posedge clk) disable iff (!rst_n) sc_ref_ack && sc_ref_cmd == CMD_PRE && ref_req_forced);
+  forced_refresh_busy_bank :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    sc_ref_ack && sc_ref_cmd == CMD_REFPB && ref_req_forced && bank_queued);
   rate_1x :
   cover property (@(posedge clk) disable iff (!rst_n) init_ref_enable && ref_rate == RATE_1X);
   rate_2x :
@@ -284,6 +369,14 @@ module rsd_ref_cover (
   cover property (@(posedge clk) disable iff (!rst_n) $rose(ref_in_sr));
   self_refresh_exit :
   cover property (@(posedge clk) disable iff (!rst_n) $fell(ref_in_sr));
+  refresh_pre :
+  cover property (@(posedge clk) disable iff (!rst_n) sc_ref_ack && sc_ref_cmd == CMD_PRE);
+  refresh_prea :
+  cover property (@(posedge clk) disable iff (!rst_n) sc_ref_ack && sc_ref_cmd == CMD_PREA);
+  refresh_sre :
+  cover property (@(posedge clk) disable iff (!rst_n) sc_ref_ack && sc_ref_cmd == CMD_SRE);
+  refresh_srx :
+  cover property (@(posedge clk) disable iff (!rst_n) sc_ref_ack && sc_ref_cmd == CMD_SRX);
 
 endmodule
 
@@ -295,8 +388,14 @@ module rsd_init_cover (
     input logic phy_update_ack,
     input logic ctrl_update_req,
     input logic ctrl_update_ack,
+    input logic [1:0] pc_init_ack,
+    input logic [2:0] init_req_cmd,
     input logic init_ready
 );
+
+  localparam logic [2:0] CMD_PREA = 3'd2;
+  localparam logic [2:0] CMD_REFAB = 3'd4;
+  localparam logic [2:0] CMD_MRS = 3'd5;
 
   init_complete :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(init_ready));
@@ -304,6 +403,12 @@ module rsd_init_cover (
   cover property (@(posedge clk) disable iff (!rst_n) phy_update_req && $rose(phy_update_ack));
   controller_update :
   cover property (@(posedge clk) disable iff (!rst_n) ctrl_update_req && ctrl_update_ack);
+  init_table_prea :
+  cover property (@(posedge clk) disable iff (!rst_n) |pc_init_ack && init_req_cmd == CMD_PREA);
+  init_table_refab :
+  cover property (@(posedge clk) disable iff (!rst_n) |pc_init_ack && init_req_cmd == CMD_REFAB);
+  init_table_mrs :
+  cover property (@(posedge clk) disable iff (!rst_n) |pc_init_ack && init_req_cmd == CMD_MRS);
 
 endmodule
 
@@ -322,10 +427,20 @@ module rsd_csr_cover (
 endmodule
 
 bind rsd_sched rsd_sched_cover #(.QUEUE_DEPTH(QUEUE_DEPTH)) u_rsd_sched_cover (.*);
-bind rsd_rq rsd_rq_cover u_rsd_rq_cover (.*);
+bind rsd_sched rsd_sched_mode_cover u_rsd_sched_mode_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .to_write(to_write),
+    .to_read(to_read),
+    .rd_live(rd_live),
+    .wr_live(wr_live),
+    .rd_urgent_live(rd_urgent_live),
+    .wr_urgent_live(wr_urgent_live)
+);
+bind rsd_rq rsd_rq_cover #(.QUEUE_DEPTH(QUEUE_DEPTH), .ROW_W(ROW_W)) u_rsd_rq_cover (.*);
 bind rsd_rmw rsd_rmw_cover u_rsd_rmw_cover (.*);
 bind rsd_axi rsd_axi_cover u_rsd_axi_cover (.*);
 bind rsd_axi_rob rsd_axi_rob_cover #(.AXI_ID_W(AXI_ID_W)) u_rsd_axi_rob_cover (.*);
-bind rsd_ref rsd_ref_cover u_rsd_ref_cover (.*);
+bind rsd_ref rsd_ref_cover #(.QUEUE_DEPTH(QUEUE_DEPTH)) u_rsd_ref_cover (.*);
 bind rsd_init rsd_init_cover u_rsd_init_cover (.*);
 bind rsd_csr rsd_csr_cover u_rsd_csr_cover (.*);
