@@ -156,9 +156,11 @@ TEST_SPECS := $(shell cat $(TEST_LISTS) 2>/dev/null | awk '\
   { print NR ":" $$1 ":" $$2 "_" $$3 ":" $$4 ":" $$5 ":" (NF == 6); next } \
   { print NR ":BAD" }')
 spec = $(word $(2),$(subst :, ,$(1)))
-# A result is named after every field of its line, so a result left by other lists is never taken for it.
+# A result is named after every field of its line, so a changed line, or a result left by other lists, is
+# never taken for it. A case_X test also reads dv/tests/cases/X.case when it runs.
 result = $(BUILD)/tests/line$(call spec,$(1),1)$(if $(filter BAD,$(call spec,$(1),2)),,_$(call spec,$(1),2)_$(call \
-  spec,$(1),3)_seed$(call spec,$(1),4)_$(call spec,$(1),5)).result
+  spec,$(1),3)_seed$(call spec,$(1),4)_$(call spec,$(1),5)$(if $(filter 1,$(call spec,$(1),6)),_known)).result
+case_file = $(if $(filter case_%,$(1)),dv/tests/cases/$(patsubst case_%,%,$(1)).case)
 TEST_RESULTS := $(foreach s,$(TEST_SPECS),$(call result,$(s)))
 UNIT_RESULTS := $(foreach d,$(UNIT_DIRS),$(BUILD)/tests/unit_$(notdir $(d)).result)
 TB_FILES = $(BIND_FILES) -f $(TB_LIST) $(CMODEL_FILES)
@@ -173,8 +175,7 @@ TB_BUILD_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 -f $(CURDIR)/dv/tb/tb
 TB_COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
 
 # Case files and test lists are read when a test runs, so they are inputs of the runs, not of the models.
-RUN_INPUTS = $(filter %.case %.list,$(SOURCES))
-MODEL_INPUTS = $(filter-out $(RUN_INPUTS),$(SOURCES)) dv/coverage/coverage.vlt
+MODEL_INPUTS = $(filter-out %.case %.list,$(SOURCES)) dv/coverage/coverage.vlt
 
 $(BUILD)/tb_%/Vtb_top: $(RTL_LIST) $(TB_LIST) $(MODEL_INPUTS) dv/tb/tb_build.mk
 	@mkdir -p $(@D)
@@ -189,10 +190,10 @@ $(BUILD)/tb_%/Vtb_top: $(RTL_LIST) $(TB_LIST) $(MODEL_INPUTS) dv/tb/tb_build.mk
 	  || { tail -60 $(@D)/build.log; echo "ERROR: testbench $* failed to build, see $(@D)/build.log" >&2; exit 1; }
 
 # A test passes only when it exits 0 and prints its pass line. A wall-clock time-out is a failure. A run
-# is repeated only when its model, a test list or a case file changed, because a run on a fixed seed gives
+# is repeated only when its model, its line or its case file changed, because a run on a fixed seed gives
 # the same result, so make coverage after make test reads the runs of make test.
 define test_rule
-$(call result,$(1)): $(BUILD)/tb_$(call spec,$(1),3)/Vtb_top $(RUN_INPUTS)
+$(call result,$(1)): $(BUILD)/tb_$(call spec,$(1),3)/Vtb_top $(call case_file,$(call spec,$(1),2))
 	@mkdir -p $$(@D)
 	@log=$$(@:.result=.log); data=$$(@:.result=.dat); rm -f $$$$data; \
 	label="$(call spec,$(1),2) $(call spec,$(1),3) seed $(call spec,$(1),4)"; \

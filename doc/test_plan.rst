@@ -36,8 +36,9 @@ Forwarding and merging          raw_order, o2, o3, case_model_o2, case_model_two
 Read-merge-write                partial, case_model_o1, case_model_rmw_order, case_rmw_reserve_chain,
                                 case_partial_vs_read
 Stale scheduler candidates      case_model_stale
-Refresh and temperature rate    refresh_hot, refresh_step, refresh_forced_hit, case_refresh_hit_stream
-Self-refresh                    self_refresh, sr_rules, sr_race, reset_sr
+Refresh and temperature rate    refresh_hot, refresh_step, refresh_forced_hit, case_refresh_hit_stream,
+                                case_refresh_open_banks
+Self-refresh                    self_refresh, sr_rules, sr_race, reset_sr, case_sr_entry_sweep
 Initialization table            init_default, init_table, init_skew
 PHY and controller updates      update_phy, update_ctrl, case_update_back_to_back
 Registers and counters          registers, counters
@@ -143,9 +144,10 @@ Coverage
 
 The testbench models of make test carry Verilator line and branch counters and the cover points, so every
 test run leaves a coverage data file and no model is built twice. make coverage merges the data of the runs of
-all four lists that pass, and runs make test first where a run is missing or older than its model. A run that
-fails is listed and fails the target, and a test marked known in its list is left out of the merge while it
-fails. dv/coverage/report.py then reads the merged data and fails the target when any of these holds:
+all four lists that pass, and runs make test first where a run is missing or older than its model or case
+file. A run that fails is listed and fails the target, and a test marked known in its list is left out of the
+merge while it fails. dv/coverage/report.py then reads the merged data and fails the target when any of these
+holds:
 
 - line coverage of rtl/ is below 90%,
 - branch coverage of rtl/ is below 90%,
