@@ -164,6 +164,16 @@ example ``rtl/rsd_csr.v 140-142 reserved offsets cannot be reached with a 12-bit
 a reason, or one that matches no measured line, fails the target. An excluded range takes its lines out of the
 line count and every branch arm whose statements all lie in it out of the branch count.
 
+make coverage measured 99.8% of lines (1,937 of 1,940) and 99.4% of branch arms (805 of 810) over the 90
+passing runs, with every cover point hit. These arms are not taken:
+
+- rsd_ref flags a debt past -8 or +8 (the debt error and the two clipped levels). Only a refresh failure can
+  reach it, and the device model fails such a run.
+- rsd_init stops counting a PHY update hold at its maximum, which needs a PHY that holds an update for far
+  longer than the time that already raises the update error.
+- rsd_bank raises the write-to-ACT limit to the reopen time only when the programmed write-to-PRE time and tRP
+  add up to less, and no top-level test programs such a set.
+
 Cover points
 ------------
 
