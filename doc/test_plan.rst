@@ -172,7 +172,7 @@ passing runs, with every cover point hit. These arms are not taken:
 - rsd_init stops counting a PHY update hold at its maximum, which needs a PHY that holds an update for far
   longer than the time that already raises the update error.
 - rsd_bank raises the write-to-ACT limit to the reopen time only when the programmed write-to-PRE time and tRP
-  add up to less, and no top-level test programs such a set.
+  add up to no more than that, and no top-level test programs such a set.
 
 Cover points
 ------------
