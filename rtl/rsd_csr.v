@@ -324,8 +324,44 @@ module rsd_csr #(
   wire [RSD_APB_DATA_W-1:0] write_value = merge(s_apb_prdata, s_apb_pwdata, s_apb_pstrb);
   wire counter_clear = write && offset == RSD_REG_CTRL && write_value[RSD_CTRL_COUNTER_CLEAR];
 
+  // SERVICE TIME
+  // The urgency threshold follows the programmed timing set. A setting that leaves no age bound
+  // counts as an error only from INIT_START on, so a register written ahead of the ones it
+  // depends on during set-up raises nothing.
+  wire [RSD_AGE_W-1:0] urgent_age;
+  wire no_age_bound;
+
+  rsd_csr_age #(
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_age (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .timing_write       (write && in_timing),
+      .cfg_t_rcd          (cfg_t_rcd),
+      .cfg_t_rp           (cfg_t_rp),
+      .cfg_t_ras          (cfg_t_ras),
+      .cfg_t_rc           (cfg_t_rc),
+      .cfg_t_rrdl         (cfg_t_rrdl),
+      .cfg_t_faw          (cfg_t_faw),
+      .cfg_t_ccdl         (cfg_t_ccdl),
+      .cfg_t_rtp          (cfg_t_rtp),
+      .cfg_t_rd2wr        (cfg_t_rd2wr),
+      .cfg_t_wr2rdl       (cfg_t_wr2rdl),
+      .cfg_t_wr2pre       (cfg_t_wr2pre),
+      .cfg_t_rfcpb        (cfg_t_rfcpb),
+      .cfg_t_rfcab        (cfg_t_rfcab),
+      .cfg_t_rrefd        (cfg_t_rrefd),
+      .cfg_t_refi         (cfg_t_refi),
+      .cfg_age_cap        (age_cap_q),
+      .cfg_update_interval(interval_q),
+      .age_urgent         (urgent_age),
+      .age_no_bound       (no_age_bound)
+  );
+
   // Errors of this clock, in the order of the error register
-  wire [RSD_NUM_ERRORS-1:0] error_event = {init_update_err, |pc_age_err, |pc_debt_err, axi_decerr};
+  wire [RSD_NUM_ERRORS-1:0] error_event = {
+    init_start_q && no_age_bound, init_update_err, |pc_age_err, |pc_debt_err, axi_decerr
+  };
   // Error bits clear only on ones in a strobed byte, so they must not come from the merged value.
   wire [RSD_NUM_ERRORS-1:0] error_ones = s_apb_pstrb[0] ?
       s_apb_pwdata[RSD_NUM_ERRORS-1:0] : {RSD_NUM_ERRORS{1'b0}};
@@ -547,8 +583,7 @@ module rsd_csr #(
   assign cfg_wr_high = queue_limit(wr_high_q);
   assign cfg_wr_low = queue_limit(wr_low_q);
   assign cfg_age_cap = age_cap_q;
-  assign cfg_urgent_age = (age_cap_q > RSD_SERVICE_TIME[RSD_AGE_W-1:0]) ?
-      age_cap_q - RSD_SERVICE_TIME[RSD_AGE_W-1:0] : {RSD_AGE_W{1'b0}};
+  assign cfg_urgent_age = urgent_age;
   assign cfg_rmw_reserve = queue_limit(rmw_reserve_q);
   assign cfg_update_interval = interval_q;
   assign cfg_idle_close = idle_close_q;

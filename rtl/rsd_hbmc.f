@@ -35,6 +35,7 @@ rtl/rsd_sched_row.v
 rtl/rsd_sched.v
 rtl/rsd_ref.v
 rtl/rsd_init.v
+rtl/rsd_csr_age.v
 rtl/rsd_csr.v
 rtl/rsd_pc.v
 rtl/rsd_hbmc.v

@@ -54,11 +54,15 @@ module rsd_ref #(
 
   // Debt as an unsigned level, -8 at 0 and +8 at 16
   localparam integer LEVEL_W = 5;
-  localparam integer NUM_LEVELS = 17;
   localparam integer LEVEL_SPACE = 32;
   localparam [LEVEL_W-1:0] LEVEL_TOP = 5'd16;
   localparam [LEVEL_W-1:0] LEVEL_ZERO = 5'd8;
   localparam [LEVEL_W-1:0] LEVEL_FORCED = 5'd14;
+
+  // Pick key, the level lifted above every busy owed level for a forced bank or an idle owed one
+  localparam integer NUM_KEYS = 22;
+  localparam [LEVEL_W-1:0] KEY_LIFT = 5'd5;
+  localparam [LEVEL_W-1:0] KEY_FORCED = LEVEL_FORCED + KEY_LIFT;
 
   // Pick tree over the banks, padded to a power of two
   localparam integer TREE_LEAVES = 1 << BANK_IDX_W;
@@ -130,7 +134,7 @@ module rsd_ref #(
 
   integer bank;
   integer entry;
-  integer level;
+  integer key;
 
   // TEMPERATURE RATE
   reg [1:0] rate_q;
@@ -326,16 +330,19 @@ module rsd_ref #(
   wire all_bank_pay = entry_refab_q && !(|floor_q);
 
   // PICK STAGE 1
-  // Registers every bank's debt level and whether it is a candidate, with one bit per level that
-  // has a candidate. A 48-way maximum of debts does not fit one clock, so the top level and the
-  // lowest bank at it are found in two more stages.
+  // Registers every bank's pick key and whether it is a candidate, with one bit per key that has a
+  // candidate. A 48-way maximum of keys does not fit one clock, so the top key and the lowest bank
+  // at it are found in two more stages.
+  // Below the forced level an owed bank with no queued request is lifted above every busy one, so a
+  // streamed bank is not stalled for tRFCpb while an idle bank owes refresh.
   reg [LEVEL_W-1:0] level_now[0:NUM_BANKS-1];
+  reg [LEVEL_W-1:0] key_now[0:NUM_BANKS-1];
   reg [NUM_BANKS-1:0] cand_now;
-  reg [NUM_LEVELS-1:0] level_any_now;
-  reg [LEVEL_W-1:0] level_s1[0:NUM_BANKS-1];
+  reg [NUM_KEYS-1:0] key_any_now;
+  reg [LEVEL_W-1:0] key_s1[0:NUM_BANKS-1];
   reg [NUM_BANKS-1:0] cand_s1;
   reg [NUM_BANKS-1:0] open_s1;
-  reg [NUM_LEVELS-1:0] level_any_s1;
+  reg [NUM_KEYS-1:0] key_any_s1;
   wire pull_allowed = sr_state_q == SR_RUN && !all_bank_mode;
 
   always @(*) begin
@@ -343,6 +350,12 @@ module rsd_ref #(
       if (debt_q[bank] > DEBT_MAX) level_now[bank] = LEVEL_TOP;
       else if (debt_q[bank] < DEBT_MIN) level_now[bank] = {LEVEL_W{1'b0}};
       else level_now[bank] = debt_q[bank] - DEBT_MIN;
+
+      if (debt_q[bank] >= DEBT_FORCED || (debt_q[bank] >= DEBT_OWED && !busy_q[bank])) begin
+        key_now[bank] = level_now[bank] + KEY_LIFT;
+      end else begin
+        key_now[bank] = level_now[bank];
+      end
 
       cand_now[bank] = 1'b0;
       if (sr_state_q == SR_RUN) begin
@@ -354,10 +367,10 @@ module rsd_ref #(
         cand_now[bank] = debt_q[bank] >= DEBT_OWED && (bk_open[bank] || bk_refpb_ok[bank]);
       end
     end
-    for (level = 0; level < NUM_LEVELS; level = level + 1) begin
-      level_any_now[level] = 1'b0;
+    for (key = 0; key < NUM_KEYS; key = key + 1) begin
+      key_any_now[key] = 1'b0;
       for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
-        if (cand_now[bank] && level_now[bank] == level[LEVEL_W-1:0]) level_any_now[level] = 1'b1;
+        if (cand_now[bank] && key_now[bank] == key[LEVEL_W-1:0]) key_any_now[key] = 1'b1;
       end
     end
   end
@@ -365,47 +378,47 @@ module rsd_ref #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
-        level_s1[bank] <= {LEVEL_W{1'b0}};
+        key_s1[bank] <= {LEVEL_W{1'b0}};
       end
       cand_s1 <= {NUM_BANKS{1'b0}};
       open_s1 <= {NUM_BANKS{1'b0}};
-      level_any_s1 <= {NUM_LEVELS{1'b0}};
+      key_any_s1 <= {NUM_KEYS{1'b0}};
     end else begin
       for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
-        level_s1[bank] <= level_now[bank];
+        key_s1[bank] <= key_now[bank];
       end
       cand_s1 <= cand_now;
       open_s1 <= bk_open;
-      level_any_s1 <= level_any_now;
+      key_any_s1 <= key_any_now;
     end
   end
 
   // PICK STAGE 2
-  // Finds the highest level with a candidate and registers the candidates at that level.
-  wire [LEVEL_SPACE-1:0] level_leaf = {{(LEVEL_SPACE - NUM_LEVELS) {1'b0}}, level_any_s1};
-  wire level_node_valid[1:2*LEVEL_SPACE-1];
-  wire [LEVEL_W-1:0] level_node_index[1:2*LEVEL_SPACE-1];
-  wire [LEVEL_W-1:0] top_level = level_node_index[1];
+  // Finds the highest key with a candidate and registers the candidates at that key.
+  wire [LEVEL_SPACE-1:0] key_leaf = {{(LEVEL_SPACE - NUM_KEYS) {1'b0}}, key_any_s1};
+  wire key_node_valid[1:2*LEVEL_SPACE-1];
+  wire [LEVEL_W-1:0] key_node_index[1:2*LEVEL_SPACE-1];
+  wire [LEVEL_W-1:0] top_key = key_node_index[1];
   wire [NUM_BANKS-1:0] match;
   reg [NUM_BANKS-1:0] match_s2;
   reg [NUM_BANKS-1:0] open_s2;
-  reg [LEVEL_W-1:0] top_level_s2;
+  reg [LEVEL_W-1:0] top_key_s2;
 
   genvar node;
   generate
-    for (node = LEVEL_SPACE; node < 2 * LEVEL_SPACE; node = node + 1) begin : g_level_leaf
-      localparam integer LEAF_LEVEL = node - LEVEL_SPACE;
-      assign level_node_valid[node] = level_leaf[LEAF_LEVEL];
-      assign level_node_index[node] = LEAF_LEVEL[LEVEL_W-1:0];
+    for (node = LEVEL_SPACE; node < 2 * LEVEL_SPACE; node = node + 1) begin : g_key_leaf
+      localparam integer LEAF_KEY = node - LEVEL_SPACE;
+      assign key_node_valid[node] = key_leaf[LEAF_KEY];
+      assign key_node_index[node] = LEAF_KEY[LEVEL_W-1:0];
     end
-    for (node = 1; node < LEVEL_SPACE; node = node + 1) begin : g_level_node
-      assign level_node_valid[node] = level_node_valid[2*node] || level_node_valid[2*node+1];
-      assign level_node_index[node] =
-          level_node_valid[2*node+1] ? level_node_index[2*node+1] : level_node_index[2*node];
+    for (node = 1; node < LEVEL_SPACE; node = node + 1) begin : g_key_node
+      assign key_node_valid[node] = key_node_valid[2*node] || key_node_valid[2*node+1];
+      assign key_node_index[node] =
+          key_node_valid[2*node+1] ? key_node_index[2*node+1] : key_node_index[2*node];
     end
 
     for (node = 0; node < NUM_BANKS; node = node + 1) begin : g_match
-      assign match[node] = cand_s1[node] && level_s1[node] == top_level;
+      assign match[node] = cand_s1[node] && key_s1[node] == top_key;
     end
   endgenerate
 
@@ -413,11 +426,11 @@ module rsd_ref #(
     if (!rst_n) begin
       match_s2 <= {NUM_BANKS{1'b0}};
       open_s2 <= {NUM_BANKS{1'b0}};
-      top_level_s2 <= {LEVEL_W{1'b0}};
+      top_key_s2 <= {LEVEL_W{1'b0}};
     end else begin
       match_s2 <= match;
       open_s2 <= open_s1;
-      top_level_s2 <= top_level;
+      top_key_s2 <= top_key;
     end
   end
 
@@ -532,9 +545,10 @@ module rsd_ref #(
           req_cmd_next    = (|bk_open) ? RSD_CMD_PREA : RSD_CMD_REFAB;
           req_forced_next = 1'b1;
         end else begin
-          // a pull-in picked before the state moved is dropped
-          req_valid_next  = pick_found && (top_level_s2 > LEVEL_ZERO || pull_allowed);
-          req_forced_next = top_level_s2 >= LEVEL_FORCED;
+          // A pull-in, or a PRE of an unforced bank, picked before the state moved is dropped.
+          req_valid_next = pick_found && (top_key_s2 > LEVEL_ZERO || pull_allowed) &&
+              !(pick_open && top_key_s2 < KEY_FORCED);
+          req_forced_next = top_key_s2 >= KEY_FORCED;
         end
       end
       SR_PAY: begin
@@ -543,7 +557,7 @@ module rsd_ref #(
           req_valid_next = 1'b1;
           req_cmd_next   = (|bk_open) ? RSD_CMD_PREA : RSD_CMD_REFAB;
         end else begin
-          req_valid_next = pick_found && top_level_s2 > LEVEL_ZERO;
+          req_valid_next = pick_found && top_key_s2 > LEVEL_ZERO;
         end
       end
       SR_CLOSE: begin

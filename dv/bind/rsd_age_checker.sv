@@ -8,6 +8,24 @@ module rsd_age_checker #(
     input logic rst_n,
     input logic [AGE_W-1:0] cfg_age_cap,
     input logic [TIMER_W-1:0] cfg_t_xs,
+    input logic [23:0] cfg_update_interval,
+
+    // TIMINGS THE SERVICE TIME DEPENDS ON, IN SLOTS
+    input logic [TIMER_W-1:0] cfg_t_rcd,
+    input logic [TIMER_W-1:0] cfg_t_rp,
+    input logic [TIMER_W-1:0] cfg_t_ras,
+    input logic [TIMER_W-1:0] cfg_t_rc,
+    input logic [TIMER_W-1:0] cfg_t_rrdl,
+    input logic [TIMER_W-1:0] cfg_t_faw,
+    input logic [TIMER_W-1:0] cfg_t_ccdl,
+    input logic [TIMER_W-1:0] cfg_t_rtp,
+    input logic [TIMER_W-1:0] cfg_t_rd2wr,
+    input logic [TIMER_W-1:0] cfg_t_wr2rdl,
+    input logic [TIMER_W-1:0] cfg_t_wr2pre,
+    input logic [TIMER_W-1:0] cfg_t_rfcpb,
+    input logic [TIMER_W-1:0] cfg_t_rfcab,
+    input logic [TIMER_W-1:0] cfg_t_rrefd,
+    input logic [12:0] cfg_t_refi,
 
     // UPDATE HANDSHAKES AT THE PORT
     input logic phy_update_req,
@@ -80,13 +98,54 @@ module rsd_age_checker #(
   logic [QUEUE_DEPTH-1:0] rd_over;
   logic [QUEUE_DEPTH-1:0] wr_over;
 
-  // The bound holds only for a cap of at least S. An entry that waits through any clock with a lower cap
-  // is left out, because a test may set a short cap on purpose to raise the error bit.
+  // SERVICE TIME
+  // S of the specification from the timing registers, or -1 when no tick count up to 32 closes
+  // the sum. The bound holds only for a cap of at least S, an UPDATE_INTERVAL of zero or at least
+  // S, and a timing set in which one chunk fits the reach of a window. An entry that waits through
+  // any clock without a bound is left out, because a test may set a short cap on purpose to raise
+  // the error bit.
+  localparam int WINDOW = 32;
+  localparam int WINDOW_REACH = 30;
+  localparam int QUIESCE = 96;
+
+  function automatic int half(int slots);
+    return (slots + 1) / 2;
+  endfunction
+
+  function automatic int most(int a, int b);
+    return a > b ? a : b;
+  endfunction
+
+  int service;
+  bit reach_ok;
+
+  always_comb begin
+    int span, precharge, read_open, write_open, row_floor, pair, bank_free, tick_cost, base;
+    span = int'(cfg_t_rcd) + 3 * int'(cfg_t_ccdl);
+    precharge = half(most(int'(cfg_t_rp), 6));
+    read_open = half(most(int'(cfg_t_ras), span + int'(cfg_t_rtp)));
+    write_open = half(most(int'(cfg_t_ras), span + int'(cfg_t_wr2pre)));
+    row_floor = most(half(int'(cfg_t_rc)), half(most(int'(cfg_t_rrdl), int'(cfg_t_faw))));
+    pair = most(row_floor, read_open + precharge) + most(row_floor, write_open + precharge) +
+        2 * half(most(int'(cfg_t_wr2rdl), int'(cfg_t_rd2wr)));
+    bank_free = most(half(int'(cfg_t_rc)), most(read_open, write_open) + precharge);
+    tick_cost = bank_free + half(int'(cfg_t_rfcpb)) + WINDOW;
+    base = QUEUE_DEPTH * most(pair, 2 * WINDOW) + bank_free + 2 * half(int'(cfg_t_rfcab)) + WINDOW +
+        half(int'(cfg_t_rrefd)) + 1 + 2 * QUIESCE;
+    reach_ok = most(half(most(int'(cfg_t_ras), most(int'(cfg_t_rtp), int'(cfg_t_wr2pre)))) + precharge,
+                    half(int'(cfg_t_rc))) + half(span) <= WINDOW_REACH;
+    service = -1;
+    for (int ticks = 32; ticks >= 1; ticks--) begin
+      if (base + tick_cost * ticks < (int'(cfg_t_refi) >> 3) * ticks) service = base + tick_cost * ticks;
+    end
+  end
+
   logic bound_holds;
   logic [QUEUE_DEPTH-1:0] rd_exempt_q;
   logic [QUEUE_DEPTH-1:0] wr_exempt_q;
 
-  assign bound_holds = longint'(cfg_age_cap) >= longint'(RSD_SERVICE_TIME);
+  assign bound_holds = service >= 0 && longint'(cfg_age_cap) >= longint'(service) && reach_ok &&
+      (cfg_update_interval == 0 || longint'(cfg_update_interval) >= longint'(service));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,6 +233,22 @@ bind rsd_hbmc rsd_age_checker #(
     .rst_n(rst_n_sync),
     .cfg_age_cap(cfg_age_cap),
     .cfg_t_xs(cfg_t_xs),
+    .cfg_update_interval(cfg_update_interval),
+    .cfg_t_rcd(cfg_t_rcd),
+    .cfg_t_rp(cfg_t_rp),
+    .cfg_t_ras(cfg_t_ras),
+    .cfg_t_rc(cfg_t_rc),
+    .cfg_t_rrdl(cfg_t_rrdl),
+    .cfg_t_faw(cfg_t_faw),
+    .cfg_t_ccdl(cfg_t_ccdl),
+    .cfg_t_rtp(cfg_t_rtp),
+    .cfg_t_rd2wr(cfg_t_rd2wr),
+    .cfg_t_wr2rdl(cfg_t_wr2rdl),
+    .cfg_t_wr2pre(cfg_t_wr2pre),
+    .cfg_t_rfcpb(cfg_t_rfcpb),
+    .cfg_t_rfcab(cfg_t_rfcab),
+    .cfg_t_rrefd(cfg_t_rrefd),
+    .cfg_t_refi(cfg_t_refi),
     .phy_update_req(phy_update_req),
     .phy_update_ack(phy_update_ack),
     .ctrl_update_req(ctrl_update_req),
@@ -200,6 +275,22 @@ bind rsd_hbmc rsd_age_checker #(
     .rst_n(rst_n_sync),
     .cfg_age_cap(cfg_age_cap),
     .cfg_t_xs(cfg_t_xs),
+    .cfg_update_interval(cfg_update_interval),
+    .cfg_t_rcd(cfg_t_rcd),
+    .cfg_t_rp(cfg_t_rp),
+    .cfg_t_ras(cfg_t_ras),
+    .cfg_t_rc(cfg_t_rc),
+    .cfg_t_rrdl(cfg_t_rrdl),
+    .cfg_t_faw(cfg_t_faw),
+    .cfg_t_ccdl(cfg_t_ccdl),
+    .cfg_t_rtp(cfg_t_rtp),
+    .cfg_t_rd2wr(cfg_t_rd2wr),
+    .cfg_t_wr2rdl(cfg_t_wr2rdl),
+    .cfg_t_wr2pre(cfg_t_wr2pre),
+    .cfg_t_rfcpb(cfg_t_rfcpb),
+    .cfg_t_rfcab(cfg_t_rfcab),
+    .cfg_t_rrefd(cfg_t_rrefd),
+    .cfg_t_refi(cfg_t_refi),
     .phy_update_req(phy_update_req),
     .phy_update_ack(phy_update_ack),
     .ctrl_update_req(ctrl_update_req),

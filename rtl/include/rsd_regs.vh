@@ -43,7 +43,17 @@ localparam integer RSD_ERR_DECODE = 0;
 localparam integer RSD_ERR_DEBT = 1;
 localparam integer RSD_ERR_AGE = 2;
 localparam integer RSD_ERR_UPDATE = 3;
-localparam integer RSD_NUM_ERRORS = 4;
+localparam integer RSD_ERR_AGE_BOUND = 4;
+localparam integer RSD_NUM_ERRORS = 5;
+
+// SERVICE TIME TERMS, IN CLOCKS
+// With urgent entries in both directions the scheduler keeps each direction for its dwell of 31
+// clocks and switches in the next, so a window lasts 32 clocks, and the scheduler pipeline leaves
+// 30 of them for the commands of one chunk.
+localparam integer RSD_MODE_WINDOW = 32;
+localparam integer RSD_WINDOW_REACH = 30;
+localparam integer RSD_PRECHARGE_MIN_SL = 6;  // slots a closed bank counts as precharging
+localparam integer RSD_SERVICE_TICKS_MAX = 32;  // 4x ticks a service time may span
 
 // COUNTER INDEX
 localparam integer RSD_CNT_READS = 0;
@@ -64,9 +74,6 @@ localparam [7:0] RSD_TEMP_2X_RESET = 8'd85;
 localparam [7:0] RSD_TEMP_4X_RESET = 8'd95;
 localparam [3:0] RSD_TEMP_HYST_RESET = 4'd2;
 localparam integer RSD_AGE_CAP_RESET = 4096;
-// Worst-case service time of an urgent entry, derived in the specification's age-cap section
-// (2,974 clocks for the default timing set, rounded up).
-localparam integer RSD_SERVICE_TIME = 3000;
 localparam integer RSD_RMW_RESERVE_RESET = 2;
 localparam integer RSD_IDLE_CLOSE_RESET = 64;
 localparam integer RSD_INIT_LEN_RESET = 12;

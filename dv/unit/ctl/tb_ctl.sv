@@ -21,7 +21,14 @@ module tb_ctl;
   localparam int HOLD_LIMIT = 400;  // 1 us
   localparam int MRD_CLOCKS = 6;
   localparam int RP_CLOCKS = 6;
-  localparam int SERVICE_TIME = 3000;
+  localparam int ERROR_BITS = 'h1f;
+  localparam int AGE_BOUND_BIT = 'h10;
+  localparam int WINDOW = 32;  // clocks of one direction when both hold urgent entries
+  localparam int WINDOW_REACH = 30;
+  localparam int QUIESCE_CLOCKS = 96;
+  // Clocks from a write of a timing, AGE_CAP, UPDATE_INTERVAL or CTRL to a settled threshold and
+  // AGE_BOUND error, the longest search of 32 ticks included.
+  localparam int SERVICE_SETTLE = 45;
 
   // CLOCK AND RESET
   bit clk = 1'b0;
@@ -317,7 +324,7 @@ module tb_ctl;
     if (is_table(offset)) return TABLE_FIELDS;
     case (offset)
       R_CTRL: return 'h0f;
-      R_ERROR_ENABLE: return 'hf;
+      R_ERROR_ENABLE: return ERROR_BITS;
       R_TEMP: return 'hf_ffff;
       R_SR_IDLE: return 'hffff;
       R_WATERMARK: return 'h3f3f;
@@ -371,7 +378,9 @@ module tb_ctl;
   function automatic void model_registers_reset();
     m_ctrl = 'h8;
     m_error = 0;
-    m_error_enable = 'hf;
+    m_error_enable = ERROR_BITS;
+    service_settle_at = now + SERVICE_SETTLE;
+    age_bound_unknown = 0;
     m_decode_addr = 0;
     foreach (m_timing[n]) m_timing[n] = TIMING_RESET[n];
     foreach (m_mask[n]) m_mask[n] = MASK_RESET[n] & ((1 << ROW_W) - 1);
@@ -417,7 +426,10 @@ module tb_ctl;
     case (offset)
       R_CTRL: return m_ctrl;
       R_STATUS: return status_now();
-      R_ERROR: return m_error;
+      R_ERROR: begin
+        if (age_bound_unknown) known = ~AGE_BOUND_BIT;
+        return m_error;
+      end
       R_ERROR_ENABLE: return m_error_enable;
       R_DECODE_ADDR: return m_decode_addr;
       R_CONFIG: return config_value();
@@ -462,6 +474,8 @@ module tb_ctl;
 
   function automatic void model_write(int offset, int unsigned data, int strb);
     int unsigned value = merged(offset, data, strb) & field_mask(offset);
+    if (is_timing(offset) || offset == R_AGE_CAP || offset == R_UPDATE_INTERVAL || offset == R_CTRL)
+      service_settle_at = now + SERVICE_SETTLE;
     if (is_timing(offset)) m_timing[(offset-R_TIMING)>>2] = value;
     else if (is_mask(offset)) m_mask[(offset-R_MASK)>>2] = value;
     else if (is_table(offset)) begin
@@ -475,7 +489,10 @@ module tb_ctl;
           if (merged(offset, data, strb) & 'h10) counter_clear_now = 1;
         end
         // write one to clear, only in the bytes the strobes select
-        R_ERROR: m_error &= ~(data & byte_mask(strb) & 'hf);
+        R_ERROR: begin
+          m_error &= ~(data & byte_mask(strb) & ERROR_BITS);
+          if ((data & byte_mask(strb) & AGE_BOUND_BIT) && now >= service_settle_at) age_bound_unknown = 0;
+        end
         R_ERROR_ENABLE: m_error_enable = value;
         R_TEMP: m_temp = value;
         R_SR_IDLE: m_sr_idle = value;
@@ -502,9 +519,73 @@ module tb_ctl;
     return (value > QUEUE_DEPTH) ? QUEUE_DEPTH : int'(value);
   endfunction
 
+  // SERVICE TIME OF THE SPECIFICATION
+  // S from the timing registers, in clocks, or -1 when no tick count up to 32 closes the sum.
+  longint service_settle_at;
+  bit age_bound_unknown;  // ERROR.AGE_BOUND may have been set in a settling window
+
+  function automatic int half(int slots);
+    return (slots + 1) / 2;
+  endfunction
+
+  function automatic int most(int a, int b);
+    return a > b ? a : b;
+  endfunction
+
+  function automatic int service_time(output bit reach_ok);
+    int rcd = m_timing[0], rp = m_timing[1], ras = m_timing[2], rc = m_timing[3];
+    int rrdl = m_timing[5], faw = m_timing[6], ccdl = m_timing[7], rtp = m_timing[8];
+    int rd2wr = m_timing[9], wr2rdl = m_timing[11], wr2pre = m_timing[12];
+    int rfcpb = m_timing[13], rfcab = m_timing[14], rrefd = m_timing[15], refi = m_timing[19];
+    int span = rcd + 3 * ccdl;
+    int precharge = half(most(rp, 6));
+    int read_open = half(most(ras, span + rtp));
+    int write_open = half(most(ras, span + wr2pre));
+    int row_floor = most(half(rc), half(most(rrdl, faw)));
+    int read_cycle = most(row_floor, read_open + precharge);
+    int write_cycle = most(row_floor, write_open + precharge);
+    int turn = half(most(wr2rdl, rd2wr));
+    int pair = read_cycle + write_cycle + 2 * turn;
+    int bank_free = most(half(rc), most(read_open, write_open) + precharge);
+    int tick_cost = bank_free + half(rfcpb) + WINDOW;
+    int base = QUEUE_DEPTH * most(pair, 2 * WINDOW) + bank_free + half(rfcab) + WINDOW +
+        half(rrefd) + half(rfcab) + 1 + 2 * QUIESCE_CLOCKS;
+    int interval = refi >> 3;
+    int reach = most(half(most(ras, most(rtp, wr2pre))) + precharge, half(rc)) + half(span);
+    reach_ok = reach <= WINDOW_REACH;
+    for (int ticks = 1; ticks <= 32; ticks++) begin
+      if (base + tick_cost * ticks < interval * ticks) return base + tick_cost * ticks;
+    end
+    return -1;
+  endfunction
+
+  function automatic int expected_urgent();
+    bit reach_ok;
+    int service = service_time(reach_ok);
+    if (service < 0 || service > m_age_cap) return 0;
+    return m_age_cap - service;
+  endfunction
+
+  function automatic bit age_bound_missing();
+    bit reach_ok;
+    int service = service_time(reach_ok);
+    if (service < 0 || service > m_age_cap || !reach_ok) return 1;
+    return m_interval != 0 && m_interval < service;
+  endfunction
+
+  // The error is raised in settled clocks only, and may or may not have been raised in a window.
+  function automatic void model_age_bound();
+    if (now < service_settle_at) begin
+      if (m_ctrl[0] && !(m_error & AGE_BOUND_BIT)) age_bound_unknown = 1;
+    end else if (m_ctrl[0] && age_bound_missing()) begin
+      m_error |= AGE_BOUND_BIT;
+      age_bound_unknown = 0;
+    end
+  endfunction
+
   // Configuration outputs follow the registers in every clock.
   function automatic void check_config();
-    int unsigned urgent = (m_age_cap > SERVICE_TIME) ? m_age_cap - SERVICE_TIME : 0;
+    int unsigned urgent = expected_urgent();
     if (cfg_init_start !== m_ctrl[0]) fail("cfg_init_start differs from CTRL.INIT_START");
     if (cfg_sr_req !== m_ctrl[1]) fail("cfg_sr_req differs from CTRL.SR_REQ");
     if (cfg_row_policy !== m_ctrl[3:2]) fail("cfg_row_policy differs from CTRL.ROW_POLICY");
@@ -521,14 +602,15 @@ module tb_ctl;
     if (int'(cfg_wr_high) != queue_limit(m_watermark & 'h3f)) fail("cfg_wr_high differs from WATERMARK");
     if (int'(cfg_wr_low) != queue_limit((m_watermark >> 8) & 'h3f)) fail("cfg_wr_low differs from WATERMARK");
     if (cfg_age_cap !== m_age_cap[RSD_AGE_W-1:0]) fail("cfg_age_cap differs from AGE_CAP");
-    if (cfg_urgent_age !== urgent[RSD_AGE_W-1:0])
+    if (now >= service_settle_at && cfg_urgent_age !== urgent[RSD_AGE_W-1:0])
       fail($sformatf("cfg_urgent_age %0d, expected %0d", cfg_urgent_age, urgent));
     if (int'(cfg_rmw_reserve) != queue_limit(m_rmw_reserve))
       fail($sformatf("cfg_rmw_reserve %0d, RMW_RESERVE holds %0d", cfg_rmw_reserve, m_rmw_reserve));
     if (cfg_update_interval !== m_interval[23:0]) fail("cfg_update_interval differs");
     if (cfg_idle_close !== m_idle_close[RSD_TIMER_W-1:0]) fail("cfg_idle_close differs from IDLE_CLOSE");
     if (cfg_table_len !== m_init_len[5:0]) fail("cfg_table_len differs from INIT_LEN");
-    if (irq !== |(m_error & m_error_enable)) fail($sformatf("irq %0d, ERROR %h, ERROR_ENABLE %h", irq, m_error, m_error_enable));
+    if (!(age_bound_unknown && (m_error_enable & AGE_BOUND_BIT)) && irq !== |(m_error & m_error_enable))
+      fail($sformatf("irq %0d, ERROR %h, ERROR_ENABLE %h", irq, m_error, m_error_enable));
   endfunction
 
   // APB MASTER
@@ -1020,6 +1102,7 @@ module tb_ctl;
     end
     event_bits = {init_update_err, |pc_age_err, |pc_debt_err, axi_decerr};
     m_error |= 32'(event_bits);
+    model_age_bound();
     if (axi_decerr) m_decode_addr = axi_decerr_addr;
   endfunction
 
@@ -1653,6 +1736,97 @@ module tb_ctl;
     if (n_ctrl_updates < 15) fail($sformatf("only %0d controller updates", n_ctrl_updates));
   endtask
 
+  // SERVICE TIME
+  // S worked by hand from the specification's formula for the default set and two programmed
+  // sets at both bench depths. Set A has tRFCpb 176 and tRFCab 320 slots. Set B has tRCD and tRP
+  // of 10, tRAS 22, tRC 32, WR to PRE 16, tRFCpb 120 and tREFI 2,400 slots. The terms in clocks,
+  // depth 32 (depth 8 differs in the row term only):
+  //   default: row cycles 19 and 24, turnaround 6, pair 55 below the window pair 64, row term
+  //            2,048 (512), once 533, tick 120 at 390, 10 ticks (4): S 3,781 (1,525)
+  //   A:       tick 144, once 573, 11 ticks (5): S 4,205 (1,805)
+  //   B:       row cycles 16 and 21, pair 49, row term 2,048 (512), tick 113 at 300, once 530,
+  //            14 ticks (6): S 4,160 (1,720)
+  // Set C has tRAS 40 and tRC 52, so a chunk needs 35 clocks of a 30-clock window reach.
+  task automatic check_urgent(string what, int service);
+    int unsigned expected = (service > m_age_cap) ? 0 : m_age_cap - service;
+    clocks(SERVICE_SETTLE);
+    if (cfg_urgent_age !== expected[RSD_AGE_W-1:0])
+      fail($sformatf("%s: cfg_urgent_age %0d with AGE_CAP %0d, expected %0d for S of %0d", what,
+                     cfg_urgent_age, m_age_cap, expected, service));
+  endtask
+
+  task automatic set_timing(int index, int slots);
+    wr(R_TIMING + 4 * index, slots);
+  endtask
+
+  // The bit is cleared once the setting has settled, so the read shows the setting alone.
+  task automatic expect_age_bound(string what, bit expected);
+    int unsigned value;
+    clocks(SERVICE_SETTLE);
+    wr(R_ERROR, AGE_BOUND_BIT);
+    clocks(4);
+    rd(R_ERROR, value);
+    if (((value & AGE_BOUND_BIT) != 0) != expected)
+      fail($sformatf("%s: ERROR.AGE_BOUND %0d, expected %0d", what, (value & AGE_BOUND_BIT) != 0,
+                     expected));
+  endtask
+
+  task automatic test_service();
+    int service_default = (QUEUE_DEPTH == 32) ? 3781 : 1525;
+    int service_a = (QUEUE_DEPTH == 32) ? 4205 : 1805;
+    int service_b = (QUEUE_DEPTH == 32) ? 4160 : 1720;
+    if (QUEUE_DEPTH != 32 && QUEUE_DEPTH != 8) fail("no hand-worked service time at this depth");
+    reset_with_access();
+    check_urgent("default set, default cap", service_default);
+    wr(R_AGE_CAP, 'h3fff);
+    check_urgent("default set", service_default);
+
+    set_timing(13, 176);
+    set_timing(14, 320);
+    set_timing(16, 330);
+    check_urgent("set A", service_a);
+    wr(R_AGE_CAP, 4096);
+    check_urgent("set A, default cap", service_a);
+    wr(R_AGE_CAP, 'h3fff);
+    foreach (TIMING_RESET[n]) set_timing(n, TIMING_RESET[n]);
+
+    set_timing(0, 10);
+    set_timing(1, 10);
+    set_timing(2, 22);
+    set_timing(3, 32);
+    set_timing(12, 16);
+    set_timing(13, 120);
+    set_timing(19, 2400);
+    check_urgent("set B", service_b);
+    foreach (TIMING_RESET[n]) set_timing(n, TIMING_RESET[n]);
+
+    // no bound from INIT_START on
+    set_timing(2, 40);
+    set_timing(3, 52);
+    init_complete_at = now;
+    expect_age_bound("set C before INIT_START", 0);
+    start_init('h8);
+    wait_ready(3000);
+    expect_age_bound("set C", 1);
+
+    reset_with_access();
+    init_complete_at = now;
+    start_init('h8);
+    wait_ready(3000);
+    expect_age_bound("default set", service_default > 4096);
+    wr(R_UPDATE_INTERVAL, service_default - 1);
+    expect_age_bound("UPDATE_INTERVAL below S", 1);
+    wr(R_UPDATE_INTERVAL, service_default);
+    expect_age_bound("UPDATE_INTERVAL at S", 0);
+    wr(R_UPDATE_INTERVAL, 0);
+    wr(R_AGE_CAP, service_default - 1);
+    check_urgent("AGE_CAP below S", service_default);
+    expect_age_bound("AGE_CAP below S", 1);
+    wr(R_AGE_CAP, service_default);
+    check_urgent("AGE_CAP at S", service_default);
+    expect_age_bound("AGE_CAP at S", 0);
+  endtask
+
   task automatic test_random();
     for (int run = 0; run < 4; run++) begin
       bit err;
@@ -1707,6 +1881,7 @@ module tb_ctl;
       "update": test_update();
       "interval": test_interval();
       "random": test_random();
+      "service": test_service();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     while (apb_done < apb_issued) @(negedge clk);

@@ -204,6 +204,7 @@ module tb_ref;
   int ticks;
   int ticks_at[3];
   int n_refpb;
+  int last_refpb_bank;
   int n_pull;
   int n_forced_refpb;
   int n_forced_pre;
@@ -242,6 +243,7 @@ module tb_ref;
   // HISTORY OF THE MODEL, ONE SLOT PER CLOCK
   int h_debt[HIST][NB];
   bit h_busy[HIST][NB];
+  bit h_queued[HIST][NB];  // as the queue inputs show it
   bit h_open[HIST][NB];
   bit h_rok[HIST][NB];
   bit h_fb[HIST];
@@ -301,6 +303,14 @@ module tb_ref;
 
   function automatic bit bank_busy(int b);
     for (int e = 0; e < 2 * QD; e++) if (e_valid[e] && e_bank[e] == b && e_pend[e] != 0) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit queued_at_inputs(int b);
+    for (int e = 0; e < QD; e++) begin
+      if (rq_rd_pend[e*COLS+:COLS] != 0 && int'(rq_rd_bank[e*RSD_BANK_W+:RSD_BANK_W]) == b) return 1;
+      if (rq_wr_pend[e*COLS+:COLS] != 0 && int'(rq_wr_bank[e*RSD_BANK_W+:RSD_BANK_W]) == b) return 1;
+    end
     return 0;
   endfunction
 
@@ -380,6 +390,7 @@ module tb_ref;
     for (int b = 0; b < NB; b++) begin
       h_debt[s][b] = debt[b];
       h_busy[s][b] = bank_busy(b);
+      h_queued[s][b] = queued_at_inputs(b);
       h_open[s][b] = bk_open[b];
       h_rok[s][b] = bk_refpb_ok[b];
       any_busy |= h_busy[s][b];
@@ -565,16 +576,24 @@ module tb_ref;
 
   // REFpb ORDER
   // A request of this clock was picked from the debts of three clocks ago, which already hold the
-  // commands and ticks of four clocks ago, and from the bank states of three clocks ago. It goes
-  // to the candidate with the highest debt, ties to the lowest index. Banks that are candidates
-  // both in normal operation and while an entry pays are compared, and pull-ins only against a
-  // pulled-in pick.
+  // commands and ticks of four clocks ago, from the bank states of three clocks ago and from the
+  // queue inputs of four clocks ago. Forced banks come first, then owed banks with no queued request,
+  // then busy owed banks, each class by the highest debt with ties to the lowest index. Banks that
+  // are candidates both in normal operation and while an entry pays are compared, and pull-ins
+  // only against a pulled-in pick.
   int priority_checks;
+
+  function automatic int pick_class(int debt_value, bit busy);
+    if (debt_value >= DEBT_FORCED) return 2;
+    if (debt_value >= 1 && !busy) return 1;
+    return 0;
+  endfunction
 
   function automatic void check_priority(int b, int cmd);
     int s = slot(now - 3);
     int sb = slot(now - 4);
     int db = h_debt[s][b];
+    int class_b = pick_class(db, h_queued[sb][b]);
     bit pull_pick = db <= 0;
     if (!window_ok(5)) return;
     if (cmd == RSD_CMD_PRE && !h_open[s][b]) fail($sformatf("PRE of bank %0d, closed when picked", b));
@@ -583,12 +602,14 @@ module tb_ref;
     priority_checks++;
     for (int c = 0; c < NB; c++) begin
       int dc = h_debt[s][c];
+      int class_c = pick_class(dc, h_queued[sb][c]);
       bit owed_cand = (dc >= DEBT_FORCED && h_open[s][c]) || (dc >= 1 && !h_open[s][c] && h_rok[s][c]);
-      bit pull_cand = dc >= DEBT_PULL_FLOOR + 1 && !h_busy[sb][c] && !h_open[s][c] && h_rok[s][c];
+      bit pull_cand = dc >= DEBT_PULL_FLOOR + 1 && !h_queued[sb][c] && !h_open[s][c] && h_rok[s][c];
       if (c == b || !(owed_cand || (pull_pick && pull_cand))) continue;
-      if (dc > db || (dc == db && c < b)) begin
-        fail($sformatf("%s to bank %0d at debt %0d while bank %0d at debt %0d was a candidate",
-                       cmd_name(cmd), b, db, c, dc));
+      if (class_c > class_b || (class_c == class_b && (dc > db || (dc == db && c < b)))) begin
+        fail($sformatf("%s to bank %0d at debt %0d (%s) while bank %0d at debt %0d (%s) was a candidate",
+                       cmd_name(cmd), b, db, h_queued[sb][b] ? "busy" : "idle", c, dc,
+                       h_queued[sb][c] ? "busy" : "idle"));
         return;
       end
     end
@@ -703,6 +724,7 @@ module tb_ref;
       case (cmd)
         RSD_CMD_REFPB: begin
           n_refpb++;
+          last_refpb_bank = b;
           if (debt[b] <= 0) n_pull++;
           if (debt[b] >= DEBT_FORCED) n_forced_refpb++;
           debt[b]--;
@@ -1077,7 +1099,7 @@ module tb_ref;
     if (rst_n) begin
       now++;
       if (now >= trace_from && now <= trace_to)
-        $display("TRACE %0d req %0d %s bank %0d forced %0d ack %0d %s port %0d latch %0d in_sr %0d state %0d found %0d top %0d", now, ref_req_valid, cmd_name(int'(ref_req_cmd)), ref_req_bank, ref_req_forced, sc_ref_ack, cmd_name(int'(sc_ref_cmd)), axi_outstanding, latch, in_sr, dut.sr_state_q, dut.pick_found, dut.top_level_s2);
+        $display("TRACE %0d req %0d %s bank %0d forced %0d ack %0d %s port %0d latch %0d in_sr %0d state %0d found %0d top key %0d", now, ref_req_valid, cmd_name(int'(ref_req_cmd)), ref_req_bank, ref_req_forced, sc_ref_ack, cmd_name(int'(sc_ref_cmd)), axi_outstanding, latch, in_sr, dut.sr_state_q, dut.pick_found, dut.top_key_s2);
       record();
       check_request();
       check_status();
@@ -1494,6 +1516,101 @@ module tb_ref;
     if (rounds < 2) fail($sformatf("the bank was ahead by two at a tick in %0d rounds", rounds));
   endtask
 
+  // IDLE BANKS FIRST
+  // Every bank has a queued request and stays closed. Unforced grants stop before a tick, so every
+  // bank owes one after it, and then the last bank loses its request. It must get the REFpb ahead
+  // of the busy banks of lower index. In the second part the last bank is held open by a row-hit
+  // stream until a tick forces it, while bank 0 is made idle and owed, and the forced PRE and REFpb
+  // of the last bank must be requested first.
+  function automatic void set_bank_busy(int b, bit busy);
+    e_valid[b] = busy;
+    e_bank[b] = b;
+    e_pend[b] = 4'b0011;
+    e_sticky[b] = busy;
+  endfunction
+
+  task automatic wait_tick();
+    int ticks_before = ticks;
+    for (int n = 0; n < 20000 && ticks == ticks_before; n++) @(negedge clk);
+    if (ticks == ticks_before) fail("no tick");
+  endtask
+
+  task automatic test_busy_pref();
+    int idle_bank = NB - 1;
+    int forced_bank = NB - 1;
+    int first_refpb;
+    int refpb_before;
+    bit seen_other;
+    hog_banks(NB);
+    for (int b = 0; b < NB; b++) act_allowed[b] = 0;
+    act_pct = 100;
+    row_pct = 100;
+    grant_pct = 100;
+    conflict_pct = 0;
+    refi_set = 1600;
+    wait_ready();
+    clocks(3000);
+
+    // two owed banks at the same debt, one of them busy
+    for (int n = 0; n < 20000 && max_debt_over_banks() > 0; n++) @(negedge clk);
+    wait_mid_interval();
+    grant_pct = 0;
+    wait_tick();
+    for (int b = 0; b < NB; b++) begin
+      if (debt[b] != 1) fail($sformatf("bank %0d at debt %0d after the tick, expected 1", b, debt[b]));
+    end
+    set_bank_busy(idle_bank, 0);
+    clocks(10);
+    if (!ref_req_valid || ref_req_cmd != RSD_CMD_REFPB || int'(ref_req_bank) != idle_bank)
+      fail($sformatf("request %0d %s bank %0d with bank %0d idle and owed, expected REFpb of it",
+                     ref_req_valid, cmd_name(int'(ref_req_cmd)), ref_req_bank, idle_bank));
+    refpb_before = n_refpb;
+    first_refpb = -1;
+    grant_pct = 100;
+    for (int n = 0; n < 200 && first_refpb < 0; n++) begin
+      @(negedge clk);
+      if (n_refpb != refpb_before) first_refpb = last_refpb_bank;
+    end
+    if (first_refpb != idle_bank)
+      fail($sformatf("first REFpb went to bank %0d, expected idle bank %0d", first_refpb, idle_bank));
+    clocks(500);
+
+    // a forced busy bank ahead of an idle owed one of lower index
+    set_bank_busy(forced_bank, 1);
+    for (int n = 0; n < 20000 && debt[forced_bank] < 0; n++) @(negedge clk);
+    act_allowed[forced_bank] = 1;
+    for (int n = 0; n < 20000 && !(b_open[forced_bank] && debt[forced_bank] == 5); n++) @(negedge clk);
+    if (!b_open[forced_bank] || debt[forced_bank] != 5)
+      fail($sformatf("bank %0d open %0d at debt %0d, expected open at 5", forced_bank,
+                     b_open[forced_bank], debt[forced_bank]));
+    act_allowed[forced_bank] = 0;
+    wait_mid_interval();
+    grant_pct = 0;
+    wait_tick();
+    set_bank_busy(0, 0);
+    if (debt[forced_bank] != DEBT_FORCED || debt[0] < 1)
+      fail($sformatf("bank %0d at %0d and bank 0 at %0d after the tick", forced_bank,
+                     debt[forced_bank], debt[0]));
+    seen_other = 0;
+    refpb_before = n_refpb;
+    for (int n = 0; n < 100 && n_refpb == refpb_before; n++) begin
+      @(negedge clk);
+      if (ref_req_valid && int'(ref_req_bank) != forced_bank && b_open[forced_bank]) seen_other = 1;
+    end
+    if (seen_other) fail($sformatf("a request for another bank while forced bank %0d was open", forced_bank));
+    if (n_refpb == refpb_before || last_refpb_bank != forced_bank)
+      fail($sformatf("forced bank %0d got no REFpb with bank 0 idle and owed", forced_bank));
+    grant_pct = 100;
+    release_banks();
+    clocks(2000);
+  endtask
+
+  function automatic int max_debt_over_banks();
+    int m = -100;
+    for (int b = 0; b < NB; b++) if (debt[b] > m) m = debt[b];
+    return m;
+  endfunction
+
   // DEBT LIMIT
   // The bench withholds refresh far longer than rsd_init ever does, so the debt passes +8 and
   // the error must rise with it.
@@ -1576,6 +1693,7 @@ module tb_ref;
       "self_refresh": test_self_refresh();
       "debt_limit": test_debt_limit();
       "priority": test_priority();
+      "busy_pref": test_busy_pref();
       "rate_step": test_rate_step();
       "sr_race": test_sr_race();
       "random": test_random(120000);

@@ -1,0 +1,374 @@
+// Worst-case service time and urgency threshold from the programmed timing set.
+module rsd_csr_age #(
+    parameter integer QUEUE_DEPTH = 32
+) (
+    clk,
+    rst_n,
+    timing_write,
+    cfg_t_rcd,
+    cfg_t_rp,
+    cfg_t_ras,
+    cfg_t_rc,
+    cfg_t_rrdl,
+    cfg_t_faw,
+    cfg_t_ccdl,
+    cfg_t_rtp,
+    cfg_t_rd2wr,
+    cfg_t_wr2rdl,
+    cfg_t_wr2pre,
+    cfg_t_rfcpb,
+    cfg_t_rfcab,
+    cfg_t_rrefd,
+    cfg_t_refi,
+    cfg_age_cap,
+    cfg_update_interval,
+    age_urgent,
+    age_no_bound
+);
+
+  `include "rsd_defs.vh"
+  `include "rsd_timing.vh"
+  `include "rsd_regs.vh"
+
+  localparam integer SPAN_W = RSD_TIMER_W + 3;  // sums of up to five timings
+  localparam integer SERVICE_W = 18;
+  localparam integer INTERVAL_W = 24;
+  localparam integer TICK_W = 5;
+  localparam [SERVICE_W-1:0] SERVICE_NONE = {SERVICE_W{1'b1}};
+  localparam [SERVICE_W-1:0] DEPTH = QUEUE_DEPTH[SERVICE_W-1:0];
+  localparam [SPAN_W-1:0] WINDOW = RSD_MODE_WINDOW[SPAN_W-1:0];
+  localparam [SPAN_W-1:0] WINDOW_PAIR = 2 * WINDOW;
+  localparam [SPAN_W-1:0] REACH = RSD_WINDOW_REACH[SPAN_W-1:0];
+  localparam [SPAN_W-1:0] PRECHARGE_MIN = RSD_PRECHARGE_MIN_SL[SPAN_W-1:0];
+  // Two controller-update quiesces and the clock of the SRE
+  localparam integer FIXED_INT = 2 * RSD_UPDATE_ACK_MAX + 1;
+  localparam [SPAN_W-1:0] FIXED_CLOCKS = FIXED_INT[SPAN_W-1:0];
+  localparam integer TICK_LAST_INT = RSD_SERVICE_TICKS_MAX - 1;
+  localparam [TICK_W-1:0] TICK_LAST = TICK_LAST_INT[TICK_W-1:0];
+
+  // The search waits for a written timing to pass the five stages below.
+  localparam integer SETTLE_W = 3;
+  localparam [SETTLE_W-1:0] SETTLE_CLOCKS = 3'd5;
+
+  input wire clk;
+  input wire rst_n;
+  input wire timing_write;  // any timing register written this clock
+
+  // TIMING REGISTERS IN SLOTS
+  input wire [RSD_TIMER_W-1:0] cfg_t_rcd;
+  input wire [RSD_TIMER_W-1:0] cfg_t_rp;
+  input wire [RSD_TIMER_W-1:0] cfg_t_ras;
+  input wire [RSD_TIMER_W-1:0] cfg_t_rc;
+  input wire [RSD_TIMER_W-1:0] cfg_t_rrdl;
+  input wire [RSD_TIMER_W-1:0] cfg_t_faw;
+  input wire [RSD_TIMER_W-1:0] cfg_t_ccdl;
+  input wire [RSD_TIMER_W-1:0] cfg_t_rtp;
+  input wire [RSD_TIMER_W-1:0] cfg_t_rd2wr;
+  input wire [RSD_TIMER_W-1:0] cfg_t_wr2rdl;
+  input wire [RSD_TIMER_W-1:0] cfg_t_wr2pre;
+  input wire [RSD_TIMER_W-1:0] cfg_t_rfcpb;
+  input wire [RSD_TIMER_W-1:0] cfg_t_rfcab;
+  input wire [RSD_TIMER_W-1:0] cfg_t_rrefd;
+  input wire [RSD_REFI_W-1:0] cfg_t_refi;
+
+  // LIMITS
+  input wire [RSD_AGE_W-1:0] cfg_age_cap;
+  input wire [INTERVAL_W-1:0] cfg_update_interval;
+
+  // RESULTS
+  output wire [RSD_AGE_W-1:0] age_urgent;
+  output wire age_no_bound;
+
+  // Slots to clocks, rounded up
+  function automatic [SPAN_W-1:0] clocks;
+    input [SPAN_W-1:0] slots;
+    begin
+      clocks = (slots + 1'b1) >> 1;
+    end
+  endfunction
+
+  function automatic [SPAN_W-1:0] larger;
+    input [SPAN_W-1:0] first;
+    input [SPAN_W-1:0] second;
+    begin
+      larger = (first > second) ? first : second;
+    end
+  endfunction
+
+  function automatic [SPAN_W-1:0] widen;
+    input [RSD_TIMER_W-1:0] value;
+    begin
+      widen = {{(SPAN_W - RSD_TIMER_W) {1'b0}}, value};
+    end
+  endfunction
+
+  // STAGE 1: COLUMN SPAN AND SLOT MAXIMA
+  reg [SPAN_W-1:0] read_span_s1;  // ACT to the last RD of a chunk plus tRTP
+  reg [SPAN_W-1:0] write_span_s1;  // ACT to the last WR of a chunk plus WR to PRE
+  reg [SPAN_W-1:0] col_span_s1;  // ACT to the last column of a chunk
+  reg [SPAN_W-1:0] ras_s1;
+  reg [SPAN_W-1:0] close_wait_s1;  // longest wait of a PRE after the last command of its row
+  reg [SPAN_W-1:0] precharge_s1;
+  reg [SPAN_W-1:0] turn_s1;
+  reg [SPAN_W-1:0] row_cycle_s1;
+  reg [SPAN_W-1:0] act_gap_s1;
+  reg [SPAN_W-1:0] rfcpb_s1;
+  reg [SPAN_W-1:0] rfcab_s1;
+  reg [SPAN_W-1:0] rrefd_s1;
+  reg [RSD_REFI_W-1:0] tick_clocks_s1;
+  wire [SPAN_W-1:0] col_span = widen(cfg_t_rcd) + (widen(cfg_t_ccdl) << 1) + widen(cfg_t_ccdl);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_span_s1 <= {SPAN_W{1'b0}};
+      write_span_s1 <= {SPAN_W{1'b0}};
+      col_span_s1 <= {SPAN_W{1'b0}};
+      ras_s1 <= {SPAN_W{1'b0}};
+      close_wait_s1 <= {SPAN_W{1'b0}};
+      precharge_s1 <= {SPAN_W{1'b0}};
+      turn_s1 <= {SPAN_W{1'b0}};
+      row_cycle_s1 <= {SPAN_W{1'b0}};
+      act_gap_s1 <= {SPAN_W{1'b0}};
+      rfcpb_s1 <= {SPAN_W{1'b0}};
+      rfcab_s1 <= {SPAN_W{1'b0}};
+      rrefd_s1 <= {SPAN_W{1'b0}};
+      tick_clocks_s1 <= {RSD_REFI_W{1'b0}};
+    end else begin
+      read_span_s1 <= col_span + widen(cfg_t_rtp);
+      write_span_s1 <= col_span + widen(cfg_t_wr2pre);
+      col_span_s1 <= col_span;
+      ras_s1 <= widen(cfg_t_ras);
+      close_wait_s1 <= larger(widen(cfg_t_ras), larger(widen(cfg_t_rtp), widen(cfg_t_wr2pre)));
+      precharge_s1 <= larger(widen(cfg_t_rp), PRECHARGE_MIN);
+      turn_s1 <= larger(widen(cfg_t_wr2rdl), widen(cfg_t_rd2wr));
+      row_cycle_s1 <= widen(cfg_t_rc);
+      act_gap_s1 <= larger(widen(cfg_t_rrdl), widen(cfg_t_faw));
+      rfcpb_s1 <= widen(cfg_t_rfcpb);
+      rfcab_s1 <= widen(cfg_t_rfcab);
+      rrefd_s1 <= widen(cfg_t_rrefd);
+      tick_clocks_s1 <= cfg_t_refi >> 3;
+    end
+  end
+
+  // STAGE 2: ROW PHASES IN CLOCKS
+  // A row stays open for the later of tRAS and its last column plus tRTP or WR to PRE.
+  reg [SPAN_W-1:0] read_open_s2;
+  reg [SPAN_W-1:0] write_open_s2;
+  reg [SPAN_W-1:0] close_wait_s2;
+  reg [SPAN_W-1:0] col_reach_s2;
+  reg [SPAN_W-1:0] precharge_s2;
+  reg [SPAN_W-1:0] turn_s2;
+  reg [SPAN_W-1:0] row_cycle_s2;
+  reg [SPAN_W-1:0] act_gap_s2;
+  reg [SPAN_W-1:0] rfcpb_s2;
+  reg [SPAN_W-1:0] rfcab_s2;
+  reg [SPAN_W-1:0] rrefd_s2;
+  reg [RSD_REFI_W-1:0] tick_clocks_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_open_s2 <= {SPAN_W{1'b0}};
+      write_open_s2 <= {SPAN_W{1'b0}};
+      close_wait_s2 <= {SPAN_W{1'b0}};
+      col_reach_s2 <= {SPAN_W{1'b0}};
+      precharge_s2 <= {SPAN_W{1'b0}};
+      turn_s2 <= {SPAN_W{1'b0}};
+      row_cycle_s2 <= {SPAN_W{1'b0}};
+      act_gap_s2 <= {SPAN_W{1'b0}};
+      rfcpb_s2 <= {SPAN_W{1'b0}};
+      rfcab_s2 <= {SPAN_W{1'b0}};
+      rrefd_s2 <= {SPAN_W{1'b0}};
+      tick_clocks_s2 <= {RSD_REFI_W{1'b0}};
+    end else begin
+      read_open_s2 <= clocks(larger(ras_s1, read_span_s1));
+      write_open_s2 <= clocks(larger(ras_s1, write_span_s1));
+      close_wait_s2 <= clocks(close_wait_s1);
+      col_reach_s2 <= clocks(col_span_s1);
+      precharge_s2 <= clocks(precharge_s1);
+      turn_s2 <= clocks(turn_s1);
+      row_cycle_s2 <= clocks(row_cycle_s1);
+      act_gap_s2 <= clocks(act_gap_s1);
+      rfcpb_s2 <= clocks(rfcpb_s1);
+      rfcab_s2 <= clocks(rfcab_s1);
+      rrefd_s2 <= clocks(rrefd_s1);
+      tick_clocks_s2 <= tick_clocks_s1;
+    end
+  end
+
+  // STAGE 3: ROW CYCLES
+  reg [SPAN_W-1:0] read_cycle_s3;
+  reg [SPAN_W-1:0] write_cycle_s3;
+  reg [SPAN_W-1:0] bank_free_s3;  // close an open row and meet tRC for a refresh
+  reg [SPAN_W-1:0] chunk_reach_s3;  // first chunk of a window
+  reg [SPAN_W-1:0] turn_s3;
+  reg [SPAN_W-1:0] rfcpb_s3;
+  reg [SPAN_W-1:0] rfcab_s3;
+  reg [SPAN_W-1:0] rrefd_s3;
+  reg [RSD_REFI_W-1:0] tick_clocks_s3;
+  wire [SPAN_W-1:0] row_floor = larger(row_cycle_s2, act_gap_s2);
+  wire [SPAN_W-1:0] open_longest = larger(read_open_s2, write_open_s2);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_cycle_s3 <= {SPAN_W{1'b0}};
+      write_cycle_s3 <= {SPAN_W{1'b0}};
+      bank_free_s3 <= {SPAN_W{1'b0}};
+      chunk_reach_s3 <= {SPAN_W{1'b0}};
+      turn_s3 <= {SPAN_W{1'b0}};
+      rfcpb_s3 <= {SPAN_W{1'b0}};
+      rfcab_s3 <= {SPAN_W{1'b0}};
+      rrefd_s3 <= {SPAN_W{1'b0}};
+      tick_clocks_s3 <= {RSD_REFI_W{1'b0}};
+    end else begin
+      read_cycle_s3 <= larger(row_floor, read_open_s2 + precharge_s2);
+      write_cycle_s3 <= larger(row_floor, write_open_s2 + precharge_s2);
+      bank_free_s3 <= larger(row_cycle_s2, open_longest + precharge_s2);
+      chunk_reach_s3 <= larger(row_cycle_s2, close_wait_s2 + precharge_s2) + col_reach_s2;
+      turn_s3 <= turn_s2;
+      rfcpb_s3 <= rfcpb_s2;
+      rfcab_s3 <= rfcab_s2;
+      rrefd_s3 <= rrefd_s2;
+      tick_clocks_s3 <= tick_clocks_s2;
+    end
+  end
+
+  // STAGE 4: SERVICE TERMS
+  reg [SPAN_W-1:0] pair_s4;  // one chunk of each direction with their turnarounds
+  reg [SPAN_W-1:0] tick_cost_s4;  // forced refresh of the bank, per tick
+  reg [SPAN_W-1:0] once_s4;  // fallback, unforced REFpb, self-refresh entry and quiesces
+  reg [SPAN_W-1:0] once_part_s4;
+  reg window_fits_s4;
+  reg [RSD_REFI_W-1:0] tick_clocks_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_s4 <= {SPAN_W{1'b0}};
+      tick_cost_s4 <= {SPAN_W{1'b0}};
+      once_s4 <= {SPAN_W{1'b0}};
+      once_part_s4 <= {SPAN_W{1'b0}};
+      window_fits_s4 <= 1'b0;
+      tick_clocks_s4 <= {RSD_REFI_W{1'b0}};
+    end else begin
+      pair_s4 <= read_cycle_s3 + write_cycle_s3 + (turn_s3 << 1);
+      tick_cost_s4 <= bank_free_s3 + rfcpb_s3 + WINDOW;
+      once_s4 <= bank_free_s3 + rfcab_s3 + WINDOW;
+      once_part_s4 <= rrefd_s3 + rfcab_s3 + FIXED_CLOCKS;
+      window_fits_s4 <= chunk_reach_s3 <= REACH;
+      tick_clocks_s4 <= tick_clocks_s3;
+    end
+  end
+
+  // STAGE 5: BASE TIME
+  // Every chunk of the entry's direction costs one row cycle pair, or one window of each
+  // direction when both directions hold urgent entries.
+  reg [SERVICE_W-1:0] base_s5;
+  reg [SERVICE_W-1:0] tick_cost_s5;
+  reg window_fits_s5;
+  reg [SERVICE_W-1:0] tick_clocks_s5;
+  wire [SPAN_W-1:0] chunk_cost = larger(pair_s4, WINDOW_PAIR);
+  wire [SERVICE_W-1:0] rows = {{(SERVICE_W - SPAN_W) {1'b0}}, chunk_cost} * DEPTH;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_s5 <= {SERVICE_W{1'b0}};
+      tick_cost_s5 <= {SERVICE_W{1'b0}};
+      window_fits_s5 <= 1'b0;
+      tick_clocks_s5 <= {SERVICE_W{1'b0}};
+    end else begin
+      base_s5 <= rows + {{(SERVICE_W - SPAN_W) {1'b0}}, once_s4 + once_part_s4};
+      tick_cost_s5 <= {{(SERVICE_W - SPAN_W) {1'b0}}, tick_cost_s4};
+      window_fits_s5 <= window_fits_s4;
+      tick_clocks_s5 <= {{(SERVICE_W - RSD_REFI_W) {1'b0}}, tick_clocks_s4};
+    end
+  end
+
+  // TICK SEARCH
+  // S is the base time plus one forced refresh per tick in the window, and a window of S clocks
+  // holds at most floor(S / I) + 1 ticks of the 4x interval I. The search tries one tick count a
+  // clock, from one up, and keeps the first with S below the count times I.
+  localparam integer SEARCH_W = 2;
+  localparam [SEARCH_W-1:0] SEARCH_WAIT = 2'd0;
+  localparam [SEARCH_W-1:0] SEARCH_RUN = 2'd1;
+  localparam [SEARCH_W-1:0] SEARCH_DONE = 2'd2;
+
+  reg [SETTLE_W-1:0] settle_q;
+  reg [SEARCH_W-1:0] search_q;
+  reg [TICK_W-1:0] ticks_q;
+  reg [SERVICE_W-1:0] trial_q;
+  reg [SERVICE_W-1:0] limit_q;
+  reg [SERVICE_W-1:0] service_q;  // all ones while unknown or unbounded
+  reg found_q;
+  wire trial_fits = trial_q < limit_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q  <= SETTLE_CLOCKS;
+      search_q  <= SEARCH_WAIT;
+      ticks_q   <= {TICK_W{1'b0}};
+      trial_q   <= {SERVICE_W{1'b0}};
+      limit_q   <= {SERVICE_W{1'b0}};
+      service_q <= SERVICE_NONE;
+      found_q   <= 1'b0;
+    end else if (timing_write) begin
+      settle_q  <= SETTLE_CLOCKS;
+      search_q  <= SEARCH_WAIT;
+      service_q <= SERVICE_NONE;
+      found_q   <= 1'b0;
+    end else begin
+      case (search_q)
+        SEARCH_WAIT: begin
+          if (settle_q != {SETTLE_W{1'b0}}) begin
+            settle_q <= settle_q - 1'b1;
+          end else begin
+            search_q <= SEARCH_RUN;
+            ticks_q  <= {TICK_W{1'b0}};
+            trial_q  <= base_s5 + tick_cost_s5;
+            limit_q  <= tick_clocks_s5;
+          end
+        end
+        SEARCH_RUN: begin
+          if (trial_fits) begin
+            search_q  <= SEARCH_DONE;
+            service_q <= trial_q;
+            found_q   <= 1'b1;
+          end else if (ticks_q == TICK_LAST) begin
+            search_q <= SEARCH_DONE;
+          end else begin
+            ticks_q <= ticks_q + 1'b1;
+            trial_q <= trial_q + tick_cost_s5;
+            limit_q <= limit_q + tick_clocks_s5;
+          end
+        end
+        default: search_q <= SEARCH_DONE;
+      endcase
+    end
+  end
+
+  // THRESHOLD AND BOUND
+  // Until the search ends the threshold is zero, which makes every entry urgent.
+  localparam [SERVICE_W-1:0] AGE_LIMIT = {{(SERVICE_W - RSD_AGE_W) {1'b0}}, {RSD_AGE_W{1'b1}}};
+  wire [SERVICE_W-1:0] cap_wide = {{(SERVICE_W - RSD_AGE_W) {1'b0}}, cfg_age_cap};
+  wire [SERVICE_W-1:0] interval_wide = cfg_update_interval[SERVICE_W-1:0];
+  wire interval_high = |cfg_update_interval[INTERVAL_W-1:SERVICE_W];
+  wire cap_covers = found_q && service_q <= AGE_LIMIT && cap_wide >= service_q;
+  wire interval_ok = cfg_update_interval == {INTERVAL_W{1'b0}} || interval_high ||
+      interval_wide >= service_q;
+  wire settled = search_q == SEARCH_DONE;
+  reg [RSD_AGE_W-1:0] urgent_q;
+  reg no_bound_q;
+  wire [RSD_AGE_W-1:0] urgent_age = cfg_age_cap - service_q[RSD_AGE_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      urgent_q   <= {RSD_AGE_W{1'b0}};
+      no_bound_q <= 1'b0;
+    end else begin
+      urgent_q   <= cap_covers ? urgent_age : {RSD_AGE_W{1'b0}};
+      no_bound_q <= settled && !(cap_covers && interval_ok && window_fits_s5);
+    end
+  end
+
+  assign age_urgent   = urgent_q;
+  assign age_no_bound = no_bound_q;
+
+endmodule
