@@ -80,10 +80,13 @@ in the clock the command is on the port. A bank at the forced debt level is held
 queue entries from the scheduler, so no row opens for them until the refresh has gone out. In the all-bank
 fallback and during self-refresh entry every bank is held.
 
-The REFpb pick takes two stages, because a 48-way maximum of 5-bit debts does not fit in one 2.5 ns clock.
-The first stage registers each bank's debt as a level from 0 to 16, whether the bank is a candidate, and one
-bit per level that holds a candidate. The second finds the highest such level and the lowest candidate bank at
-it, each with a binary tree, and registers the request.
+The REFpb pick takes three stages, because a 48-way maximum of 5-bit keys does not fit in one 2.5 ns clock.
+The first stage registers each bank's key, whether the bank is a candidate, and one bit per key that holds a
+candidate. The key is the debt as a level from 0 to 16, lifted by five for a forced bank and for an owed bank
+with no pending column, so 22 keys rank the three classes of the specification. The second stage finds the
+highest key with a candidate and registers the candidates at it, and the third finds the lowest of them. Each
+search is a binary tree. The busy vector comes from the queue outputs through one register in rsd_ref, which is
+the same vector the pull-in and self-refresh logic use.
 
 rsd_axi flags any read or write that is between its handshake and its response. The SRE request is masked in
 every clock that sees that flag, a pending column of the PC or an owed bank, so no request handshaked two
@@ -91,6 +94,13 @@ clocks before an SRE is still open at it.
 
 Initialization and updates
 --------------------------
+
+rsd_csr_age derives the service time S for the urgency threshold. Five register stages turn the timing
+registers into the terms of the specification with adds, maxima and one constant multiply by QUEUE_DEPTH. A
+search then tries one tick count per clock, adding F to the trial and I to the limit, and keeps the first
+trial below its limit, so no divider is needed. A timing write restarts the pipeline and the search, and the
+threshold is zero until the search ends. The timing registers change only before INIT_START, so the search
+never runs under traffic.
 
 rsd_init holds every pseudo-channel stopped until the table has run, then sets READY. Refresh requests pass the
 stop, except while the PHY owns the channel during an update, when nothing is issued.

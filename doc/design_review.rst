@@ -269,3 +269,20 @@ Each was fixed in the RTL and the specification and has its own test.
      - low
      - The wait is exactly N clocks, and the specification gives the spacing at the PHY port to the clock.
      - the exact timing checks of the control unit bench, init_table and init_default (top level)
+   * - D8
+     - S was a constant worked out for the default timing set. A slower programmed set, the read/write
+       dwell when both directions hold urgent entries, and an UPDATE_INTERVAL between 1 and S could each
+       let a request pass the cap with no error but AGE_CAP to show for it.
+     - high
+     - The specification derives S from the timing registers, QUEUE_DEPTH and the 32-clock window of the
+       dwell, and rsd_csr computes it with adds, maxima and a one-tick-a-clock search. Settings that leave
+       no bound set the AGE_BOUND error bit from INIT_START on.
+     - service of the control unit bench, the age checker's own S in every top-level test, registers
+       (top level)
+   * - D9
+     - An owed REFpb went to a closed bank while requests for it were queued, which stalled a streamed
+       bank for tRFCpb although an idle bank also owed refresh.
+     - medium
+     - Below the forced level an idle owed bank goes ahead of a busy one. A forced bank still goes
+       regardless.
+     - busy_pref and priority of the rsd_ref unit bench, refresh_forced_hit (top level)

@@ -382,51 +382,80 @@ quiet, and so do the clocks in which a PC waits for its SRE. The service time be
 Urgency
 ~~~~~~~
 
-An entry turns urgent when its wait reaches the cap minus the service time S. Urgent entries of one direction
+An entry turns urgent when its wait reaches AGE_CAP minus the service time S. Urgent entries of one direction
 are served oldest first, ahead of everything but a forced refresh:
 
 - an urgent entry may precharge a row that still has non-urgent hits, and columns of non-urgent entries stay
   off its bank until the PRE has gone;
+- a row with an urgent hit is not precharged for another entry;
 - no row is opened for a non-urgent entry of a bank where an urgent entry waits;
 - unforced refresh waits while an urgent entry needs an ACT or a PRE, because each REFpb delays every other
   bank's ACT by tRREFD;
 - urgent entries hold the read/write mode against the watermarks.
 
+With urgent entries in both directions the mode alternates. Each direction keeps the mode for a dwell of 31
+clocks and the switch takes one more, so a window lasts M = 32 clocks. The scheduler pipeline leaves 30 clocks
+of a window for the commands of one chunk. Urgent entries are therefore served oldest first within a direction
+only, and S covers the windows.
+
 S is the worst-case time from the clock an entry turns urgent to its last column command, in counted clocks.
-We derive it for the default timing set at the 4x refresh rate, with both queues full of chunks of four
-columns on the entry's bank, each to its own row. Row commands sit on even slots, so a row cycle ends on a
-whole clock.
+It follows the timing registers and QUEUE_DEPTH (D below). The worst case has both queues full of chunks of
+four columns on the entry's bank, each to its own row, and refresh at the 4x rate. Row commands sit on even
+slots, so a count of x slots takes h(x) = ceil(x / 2) clocks. WR to PRE, WR to RD and RD to WR are the
+registers of those names.
 
-==================================== ================================================================ ========
-Term                                 Derivation (slots of 1.25 ns)                                    Clocks
-==================================== ================================================================ ========
-Read row cycle, 32 reads             ACT, RDs at 12 to 18 (tRCD, 3 x tCCDL), PRE at max(tRAS 25,      608
-                                     18 + tRTP 4) on slot 26, next ACT after tRP 12 at slot 38, so 19
-                                     clocks each
-Write row cycle, 32 writes           WRs at 12 to 18, PRE at max(tRAS 25, 18 + WR to PRE 18) = 36,    768
-                                     next ACT at 48, so 24 clocks each
-Turnarounds                          one per entry, WR to RD in one bank group (11 slots, 6 clocks)   384
-                                     for each of 64 entries
-Forced refresh of the bank, per      forced PRE up to tRAS 25 after the ACT, tRP 12, tRFCpb 128, new  89
-tick                                 ACT and tRCD 12 before the columns resume, 177 slots
-All-bank fallback, once              PREA up to 25, tRP 12, tRFCab 280, ACT and tRCD 12, 329 slots    165
-Unforced REFpb, once                 issued before the entry needed its row command, tRREFD 7         4
-Self-refresh entry, once             the SRE waits for the REFab paid before it (tRFCab 280)          141
-Controller update quiesce, twice     96 clocks each, for UPDATE_INTERVAL of at least S                192
-==================================== ================================================================ ========
+============================ ==================================================================
+Term                         Clocks
+============================ ==================================================================
+P, precharge                 h(max(tRP, 6))
+O_R, read row open           h(max(tRAS, tRCD + 3 tCCDL + tRTP))
+O_W, write row open          h(max(tRAS, tRCD + 3 tCCDL + WR to PRE))
+L, ACT spacing               max(h(tRC), h(tRRDL), h(tFAW))
+C_R and C_W, row cycles      max(L, O_R + P) and max(L, O_W + P)
+U, turnaround                h(max(WR to RD same group, RD to WR))
+R, rows                      D x max(C_R + C_W + 2 U, 2 M)
+H, bank free for refresh     max(h(tRC), max(O_R, O_W) + P)
+F, forced refresh per tick   H + h(tRFCpb) + M
+A, events that come once     H + h(tRFCab) + M, plus h(tRREFD), plus h(tRFCab) + 1, plus 2 x 96
+I, 4x tick interval          tREFI shifted right by three bits
+G, one chunk in a window     max(h(max(tRAS, tRTP, WR to PRE)) + P, h(tRC)) + h(tRCD + 3 tCCDL)
+============================ ==================================================================
 
-The fixed terms add up to 608 + 768 + 384 + 165 + 4 + 141 + 192 = 2,262 clocks. At the 4x rate a tick
-comes every tREFI / 4 = 780 slots (390 clocks), and a forced refresh lowers the bank's debt by one, so the
-bank takes at most one forced refresh per tick. A window of S clocks holds at most floor(S / 390) + 1 ticks,
-which gives S = 2,262 + 89 x (floor(S / 390) + 1). With eight ticks S = 2,262 + 712 = 2,974, and
-floor(2,974 / 390) + 1 = 8 confirms the count. We set S to 3,000 clocks (RSD_SERVICE_TIME), so with the
-default cap an entry turns urgent after 1,096 clocks. A cap below S makes every entry urgent at once.
+S = R + A + n F, with n the smallest count from 1 to 32 for which R + A + n F < n I.
 
-The bound assumes that AGE_CAP is at least S, that the PHY holds each update for no longer than the
-specification allows and that UPDATE_INTERVAL is zero or at least S. With a lower cap the error bit still
-reports every request that reaches it, but no request is promised to finish within it. The testbench
-measures the wait of every entry from the port events above and fails a run in which a wait reaches a cap of
-at least S, whatever the timing set. An entry that waits through a clock with a lower cap is left out.
+The terms come from these steps:
+
+- Each of the at most D chunks of the entry's direction, its own included, costs one row cycle of each
+  direction with their turnarounds while the two directions are served in turn. When both directions hold
+  urgent entries it costs one window of each direction instead. A chunk started in a window ends in it when
+  G is 30 or less, because its row is not closed for another entry.
+- A forced refresh of the bank closes the row, waits tRP and tRC, and runs tRFCpb, which is H + h(tRFCpb).
+  The window in which it starts is lost as well. The bank takes at most one forced refresh per tick, and a
+  window of S clocks holds at most floor(S / I) + 1 ticks, so n ticks cover S exactly when S < n I.
+- At most once within S come the all-bank fallback (H + h(tRFCab) + M), one unforced REFpb issued before
+  the entry needed its row command (tRREFD), a self-refresh entry whose SRE waits for the REFab paid before
+  it (h(tRFCab) + 1), and two controller-update quiesces of 96 clocks.
+
+With the default registers P = 6, O_R = 13, O_W = 18, C_R = 19, C_W = 24 and U = 6, so a pair of row cycles
+takes 55 clocks, less than the 64 of two windows. At depth 32, R = 2,048, H = 24, F = 120, A = 533 and I = 390,
+and n = 10 gives S = 2,581 + 1,200 = 3,781 < 3,900. With the default cap an entry turns urgent after 315
+clocks. At depth 8, R = 512 and n = 4 gives S = 1,525. G is 28 clocks.
+
+The controller computes S from the registers. It is ready at most 40 clocks after the last timing write, and
+until then the threshold is zero, which makes every entry urgent.
+
+The bound holds when the PHY holds each update no longer than the specification allows and the registers give
+one. They give none, and ERROR.AGE_BOUND is set in every clock from INIT_START on, when any of these holds:
+
+- AGE_CAP is below S,
+- no count n up to 32 closes the sum,
+- UPDATE_INTERVAL is between 1 and S - 1, because the quiesce before a controller-initiated update counts,
+- G is above 30.
+
+With a cap below S the threshold is zero. The AGE_CAP error bit still reports every request that reaches the
+cap, but no request is promised to finish within it. The testbench measures the wait of every entry from the
+port events above and fails a run in which a wait reaches the cap while the registers give a bound, whatever
+the timing set. An entry that waits through a clock without a bound is left out.
 
 Refresh
 -------
@@ -466,10 +495,18 @@ cases:
 - it is idle (no column of its own pending in the queues), closed, may take a REFpb and has a debt of -6 or
   more, and then gets a pulled-in REFpb that leaves it at -7 or above.
 
-The request goes to the candidate with the highest debt. Among candidates of equal debt the lowest bank index
-(SID * 16 + BG * 4 + BA) wins. A refresh command on the port in clock t was picked from the debts after the
-commands and ticks of clock t - 5 and the bank states of clock t - 4. The pick is made again every clock, so a
-request that the scheduler cannot take is replaced as soon as the state moves. No pull-in is requested while a REFab is due or a self-refresh entry runs.
+Candidates are ranked in three classes, and the request goes to the first class that has one:
+
+1. banks at the forced level, busy or not,
+2. owed banks below the forced level that are idle,
+3. the other candidates, busy owed banks ahead of pulled-in ones by their debt.
+
+An idle owed bank goes ahead of a busy one whatever their debts, because a REFpb holds a bank for tRFCpb and
+would stall the requests queued for it. Within a class the highest debt wins, and among candidates of equal
+debt the lowest bank index (SID * 16 + BG * 4 + BA) wins. A refresh command on the port in clock t was picked
+from the debts after the commands and ticks of clock t - 5, the bank states of clock t - 4 and the queues of
+clock t - 5. The pick is made again every clock, so a request that the scheduler cannot take is replaced as
+soon as the state moves. No pull-in is requested while a REFab is due or a self-refresh entry runs.
 
 A request for a bank at the forced level is forced. The scheduler takes a forced request in the first clock in
 which it is legal, ahead of every queued row command, and keeps ACT and column commands away from the bank
@@ -620,3 +657,10 @@ The spacing at the PHY port is exact, so that it can be checked:
 
 A wait of N clocks therefore adds exactly N clocks between the commands before and after it. A wait of zero
 acts as a wait of one clock.
+
+Only the previous command entry can hold a command back, and the longest limit it can start is tRFCab, tMRD
+or tRP, or the six slots a PREA precharges at least. With T the largest of these in slots, each PC therefore
+issues a command entry at most max(3, h(T)) clocks after R plus the waits before it, where h(T) = ceil(T / 2).
+Inside the controller the table request to a PC rises one clock before the earliest issue clock, and it is
+held for at most max(1, h(T) - 2) clocks before that PC acknowledges it. With the default set T is 280 slots
+and the bound is 138 clocks.

@@ -26,8 +26,9 @@ Offset  Register         Access Reset    Fields
                                          1 open, 2 adaptive), 4 COUNTER_CLEAR (write 1, reads 0)
 0x004   STATUS           RO     0x0      0 READY, 1 INIT_BUSY, 2 IN_UPDATE, 3 PC0_IN_SR, 4 PC1_IN_SR,
                                          6:5 PC0_RATE, 8:7 PC1_RATE (0 1x, 1 2x, 2 4x)
-0x008   ERROR            W1C    0x0      0 DECODE, 1 DEBT_LIMIT, 2 AGE_CAP, 3 UPDATE_LONG (sticky)
-0x00C   ERROR_ENABLE     RW     0xF      Same bits, irq is the OR of ERROR and ERROR_ENABLE
+0x008   ERROR            W1C    0x0      0 DECODE, 1 DEBT_LIMIT, 2 AGE_CAP, 3 UPDATE_LONG, 4 AGE_BOUND
+                                         (sticky)
+0x00C   ERROR_ENABLE     RW     0x1F     Same bits, irq is the OR of ERROR and ERROR_ENABLE
 0x010   DECODE_ADDR      RO     0x0      Address of the last decode error
 0x014   CONFIG           RO     build    7:0 NUM_BANKS, 15:8 QUEUE_DEPTH, 19:16 AXI_ID_W, 23:20 ROW_W
 ======= ================ ====== ======== =================================================================
@@ -99,7 +100,7 @@ Offset  Register         Access Reset      Fields
                                            19:16 hysteresis (2 C)
 0x0C4   SR_IDLE          RW     0x0        15:0 idle clocks before self-refresh, 0 disables
 0x0C8   WATERMARK        RW     depth      5:0 high watermark (3/4 of QUEUE_DEPTH), 13:8 low (1/4)
-0x0CC   AGE_CAP          RW     4096       13:0 age cap in clocks; urgency starts 3,000 clocks earlier
+0x0CC   AGE_CAP          RW     4096       13:0 age cap in clocks, urgency starts S clocks earlier
 0x0D0   RMW_RESERVE      RW     2          5:0 read entries kept for read-merge-write, at least 1
 0x0D4   UPDATE_INTERVAL  RW     0x0        23:0 clocks between controller-initiated updates, 0 disables
 0x0D8   IDLE_CLOSE       RW     64         8:0 clocks before an idle open row is closed
@@ -113,6 +114,24 @@ The update interval counts clocks from READY or from the end of the last control
 pauses while any update is under way. A write to UPDATE_INTERVAL applies at once to the clocks already counted,
 so a value at or below the count starts an update in the next clock. The write does not cancel an update that
 has already started (IN_UPDATE set).
+
+Age bound
+---------
+
+The block computes the service time S of the specification's age-cap section from the timing registers and
+QUEUE_DEPTH, and an entry turns urgent when its wait reaches AGE_CAP minus S. S is ready at most 40 clocks
+after the last timing write, and until then the threshold is zero, which makes every entry urgent. With the
+default registers S is 3,781 clocks at depth 32 and 1,525 clocks at depth 8.
+
+Some settings leave no bound. ERROR.AGE_BOUND is set in every clock from INIT_START on in which one of these
+holds:
+
+- AGE_CAP is below S, or no count of up to 32 ticks closes the sum that gives S,
+- UPDATE_INTERVAL is between 1 and S - 1,
+- one chunk does not fit the reach of a read/write window, as the specification defines it.
+
+A write that clears AGE_BOUND while such a setting stands is followed by the bit being set again. With AGE_CAP
+below S the threshold is zero, and the AGE_CAP error still reports every request that reaches the cap.
 
 Initialization table
 --------------------

@@ -109,9 +109,13 @@ Checkers and monitors in every top-level run
 --------------------------------------------
 
 - rsd_age_checker (one per PC) measures the wait of every queue entry from the port events that the
-  specification names, leaving out update and self-refresh clocks, and fails a run in which a wait reaches a
-  cap of at least S. An entry that waits through a clock with a lower cap is left out, because registers sets
-  a cap of 16 on purpose to raise the error bit.
+  specification names, leaving out update and self-refresh clocks, and fails a run in which a wait reaches the
+  cap while the registers give a bound. It computes S from the timing registers by the specification's formula.
+  An entry that waits through a clock without a bound is left out, because registers sets a cap of 16 on
+  purpose to raise the error bit.
+- rsd_init_checker fails when a table request to a PC is held for more than max(1, h(T) - 2) clocks, with T
+  the largest of tRFCab, tMRD, tRP and six slots, when a PC acknowledges a table command it was not asked for,
+  or when the request changes before its acknowledge.
 - rsd_sr_checker fails on an SRE in clock t while a request handshaked at the AXI port in clock t - 2 or
   earlier is still outstanding.
 - rsd_slot_monitor counts every empty column slot of each PC under one cause (channel stop, no candidate,
@@ -126,10 +130,15 @@ Unit benches
 Bench       Cases added with the fixes of the built design
 =========== ======================================================================================
 rsd_ref     rate_step (steps 1x to 4x, 1x to 2x and 2x to 4x late in an interval, half the banks at
-            debt 5), priority (highest debt first on every REFpb and PRE), sr_race (a handshake in the
-            clock an SRE is requested), with the tick rule modelled in the bench
+            debt 5), priority (class, then highest debt, on every REFpb and PRE), busy_pref (two banks
+            owe one, the busy one of lower index waits, and a forced busy bank goes ahead of an idle owed
+            one), sr_race (a handshake in the clock an SRE is requested), with the tick rule modelled in
+            the bench
 rsd_init,   init_skew (the two PCs acknowledge table entries 1 to 7 clocks apart), strobes (every
-rsd_csr     strobe pattern on every writable register), exact table spacing in every test
+rsd_csr     strobe pattern on every writable register), exact table spacing in every test, service (S
+            and the threshold against values worked by hand for the default set and two programmed sets
+            at depths 8 and 32, and AGE_BOUND for a short cap, a short UPDATE_INTERVAL and a chunk
+            that does not fit a window), and the threshold against the bench's own S in every clock
 rsd_bank    timing sets skew (tRC below tRAS plus tRP), zero (limits of 0 and 1 slot), wide (sums past
             511 slots) and random, and a PREA after reset that starts tRP on every untouched bank
 rsd_rq      age_hold and age_count (urgency and the age-cap error against the bench's own count)

@@ -46,9 +46,9 @@ module rsd_csr_age #(
   localparam integer TICK_LAST_INT = RSD_SERVICE_TICKS_MAX - 1;
   localparam [TICK_W-1:0] TICK_LAST = TICK_LAST_INT[TICK_W-1:0];
 
-  // The search waits for a written timing to pass the five stages below.
+  // The search waits for a written timing to pass the six stages below.
   localparam integer SETTLE_W = 3;
-  localparam [SETTLE_W-1:0] SETTLE_CLOCKS = 3'd5;
+  localparam [SETTLE_W-1:0] SETTLE_CLOCKS = 3'd6;
 
   input wire clk;
   input wire rst_n;
@@ -258,27 +258,41 @@ module rsd_csr_age #(
     end
   end
 
-  // STAGE 5: BASE TIME
+  // STAGE 5: ROW TERM
   // Every chunk of the entry's direction costs one row cycle pair, or one window of each
   // direction when both directions hold urgent entries.
-  reg [SERVICE_W-1:0] base_s5;
+  reg [SERVICE_W-1:0] rows_s5;
+  reg [SERVICE_W-1:0] once_s5;
   reg [SERVICE_W-1:0] tick_cost_s5;
   reg window_fits_s5;
   reg [SERVICE_W-1:0] tick_clocks_s5;
   wire [SPAN_W-1:0] chunk_cost = larger(pair_s4, WINDOW_PAIR);
-  wire [SERVICE_W-1:0] rows = {{(SERVICE_W - SPAN_W) {1'b0}}, chunk_cost} * DEPTH;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      base_s5 <= {SERVICE_W{1'b0}};
+      rows_s5 <= {SERVICE_W{1'b0}};
+      once_s5 <= {SERVICE_W{1'b0}};
       tick_cost_s5 <= {SERVICE_W{1'b0}};
       window_fits_s5 <= 1'b0;
       tick_clocks_s5 <= {SERVICE_W{1'b0}};
     end else begin
-      base_s5 <= rows + {{(SERVICE_W - SPAN_W) {1'b0}}, once_s4 + once_part_s4};
+      rows_s5 <= {{(SERVICE_W - SPAN_W) {1'b0}}, chunk_cost} * DEPTH;
+      once_s5 <= {{(SERVICE_W - SPAN_W) {1'b0}}, once_s4} +
+          {{(SERVICE_W - SPAN_W) {1'b0}}, once_part_s4};
       tick_cost_s5 <= {{(SERVICE_W - SPAN_W) {1'b0}}, tick_cost_s4};
       window_fits_s5 <= window_fits_s4;
       tick_clocks_s5 <= {{(SERVICE_W - RSD_REFI_W) {1'b0}}, tick_clocks_s4};
+    end
+  end
+
+  // STAGE 6: BASE TIME
+  reg [SERVICE_W-1:0] base_s6;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_s6 <= {SERVICE_W{1'b0}};
+    end else begin
+      base_s6 <= rows_s5 + once_s5;
     end
   end
 
@@ -322,7 +336,7 @@ module rsd_csr_age #(
           end else begin
             search_q <= SEARCH_RUN;
             ticks_q  <= {TICK_W{1'b0}};
-            trial_q  <= base_s5 + tick_cost_s5;
+            trial_q  <= base_s6 + tick_cost_s5;
             limit_q  <= tick_clocks_s5;
           end
         end

@@ -31,6 +31,7 @@
 #define RSD_ERROR_DEBT_LIMIT (1u << 1)
 #define RSD_ERROR_AGE_CAP (1u << 2)
 #define RSD_ERROR_UPDATE_LONG (1u << 3)
+#define RSD_ERROR_AGE_BOUND (1u << 4)  /* the registers leave no age bound */
 
 /* TIMING, IN 1.25 NS SLOTS, LOCKED FROM INIT_START */
 #define RSD_REG_TIMING(n) (0x040u + 4u * (n))

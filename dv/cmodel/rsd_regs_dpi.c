@@ -35,6 +35,7 @@ int rsd_regs_error_decode(void) { return (int)RSD_ERROR_DECODE; }
 int rsd_regs_error_debt_limit(void) { return (int)RSD_ERROR_DEBT_LIMIT; }
 int rsd_regs_error_age_cap(void) { return (int)RSD_ERROR_AGE_CAP; }
 int rsd_regs_error_update_long(void) { return (int)RSD_ERROR_UPDATE_LONG; }
+int rsd_regs_error_age_bound(void) { return (int)RSD_ERROR_AGE_BOUND; }
 
 // TIMING
 int rsd_regs_timing(int n) { return (int)RSD_REG_TIMING(n); }

@@ -27,6 +27,7 @@ package rsd_regs_pkg;
   import "DPI-C" function int rsd_regs_error_debt_limit();
   import "DPI-C" function int rsd_regs_error_age_cap();
   import "DPI-C" function int rsd_regs_error_update_long();
+  import "DPI-C" function int rsd_regs_error_age_bound();
 
   // TIMING AND MAP
   import "DPI-C" function int rsd_regs_timing(input int n);
@@ -938,7 +939,7 @@ module rsd_ctrl_tests #(
   endfunction
 
   function automatic void policy_registers(ref register_t list[$]);
-    list.push_back('{rsd_regs_error_enable(), 32'hf, 32'hf, "ERROR_ENABLE"});
+    list.push_back('{rsd_regs_error_enable(), 32'h1f, 32'h1f, "ERROR_ENABLE"});
     list.push_back('{rsd_regs_temp(), 32'hf_ffff, 32'h2_5f55, "TEMP"});
     list.push_back('{rsd_regs_sr_idle(), 32'hffff, 32'h0, "SR_IDLE"});
     list.push_back('{rsd_regs_watermark(), 32'h3f3f, watermark_reset(), "WATERMARK"});
@@ -1148,7 +1149,8 @@ module rsd_ctrl_tests #(
     ctrl_without_byte0(32'h9, "after READY");
 
     // ERROR W1C AND IRQ
-    // Three sticky bits: a decode error, an update held past 1 us and a request past a short age cap.
+    // Four sticky bits: a decode error, an update held past 1 us, a request past a short age cap and
+    // the cap below the service time.
     tb_top.u_axi.read(8'd9, 32'(NUM_SIDS) << 30, 0, 7, INCR);
     wait_idle();
     tb_top.u_phy.phy_update(UPDATE_HOLD_MAX + 40, 0, 1);
@@ -1157,7 +1159,8 @@ module rsd_ctrl_tests #(
     wait_idle();
     reg_write(rsd_regs_age_cap(), 32'd4096);
     begin
-      logic [31:0] sticky = rsd_regs_error_decode() | rsd_regs_error_update_long() | rsd_regs_error_age_cap();
+      logic [31:0] sticky = rsd_regs_error_decode() | rsd_regs_error_update_long() | rsd_regs_error_age_cap() |
+          rsd_regs_error_age_bound();
       logic [31:0] seen;
       reg_read(rsd_regs_error(), seen);
       if ((seen & sticky) != sticky) fail("ctrl", $sformatf("ERROR %08x, expected bits %08x set", seen, sticky));
@@ -1168,9 +1171,11 @@ module rsd_ctrl_tests #(
       end
       reg_write(rsd_regs_error(), 32'h0, 4'b0001);
       reg_expect(rsd_regs_error(), seen, "ERROR after writing zero to byte 0");
-      reg_write(rsd_regs_error(), rsd_regs_error_update_long() | rsd_regs_error_age_cap(), 4'b0001);
-      reg_expect(rsd_regs_error(), seen & ~(rsd_regs_error_update_long() | rsd_regs_error_age_cap()),
-                 "ERROR after clearing UPDATE_LONG and AGE_CAP");
+      reg_write(rsd_regs_error(), rsd_regs_error_update_long() | rsd_regs_error_age_cap() | rsd_regs_error_age_bound(),
+                4'b0001);
+      reg_expect(rsd_regs_error(),
+                 seen & ~(rsd_regs_error_update_long() | rsd_regs_error_age_cap() | rsd_regs_error_age_bound()),
+                 "ERROR after clearing UPDATE_LONG, AGE_CAP and AGE_BOUND");
     end
     reg_read(rsd_regs_error(), data);
     if (!(data & rsd_regs_error_decode())) fail("ctrl", $sformatf("ERROR %08x after a decode error", data));
@@ -1186,7 +1191,7 @@ module rsd_ctrl_tests #(
     reg_write(rsd_regs_error(), rsd_regs_error_decode(), 4'h2);
     reg_read(rsd_regs_error(), data);
     if (!(data & rsd_regs_error_decode())) fail("ctrl", "ERROR.DECODE cleared by a write without its byte strobe");
-    reg_write(rsd_regs_error_enable(), 32'hf);
+    reg_write(rsd_regs_error_enable(), 32'h1f);
     clocks(2);
     if (tb_top.irq !== 1'b1) fail("ctrl", "irq low after ERROR_ENABLE set again");
     reg_write(rsd_regs_error(), rsd_regs_error_decode());
