@@ -377,8 +377,9 @@ package rsd_dev_pkg;
 
     // A REFpb in clock t was picked from the debts after clock t - 5 and the bank states of clock t - 4. A
     // bank that was ahead of it in that pick and stayed a candidate throughout must have been chosen first:
-    // a closed bank that owes refresh, or an open bank at the forced level. Idle banks below debt 1 are left
-    // out, because whether a bank is idle cannot be seen at the port.
+    // a closed bank that owes refresh, or an open bank at the forced level. Below the forced level an idle
+    // owed bank goes ahead of a busy one, and whether a bank is idle cannot be seen at the port, so only
+    // banks at the forced level are compared here. The rsd_ref unit bench checks the whole order.
     function automatic void check_refresh_order(int bank);
       int t4, t1, mine;
       if (!order_check || history_clock < 5) return;
@@ -388,7 +389,7 @@ package rsd_dev_pkg;
       order_checked++;
       for (int b = 0; b < num_banks; b++) begin
         int other = debt_history[t4][b];
-        bit ahead = (other > mine) || (other == mine && b < bank);
+        bit ahead = other >= DEBT_RESET && (mine < DEBT_RESET || other > mine || (other == mine && b < bank));
         bit candidate = (other >= 1 && ready_history[t4][b] && ready_history[t1][b]) ||
             (other >= DEBT_RESET && open_history[t4][b] && open_history[t1][b]);
         if (b != bank && ahead && candidate)
