@@ -43,14 +43,32 @@ rsd_bank and rsd_rq take them in the same clock.
 - rsd_bank updates its timers from the port commands. Its bk_*_ok flags say whether a command issued in the
   next clock breaks a timing, counting every command on the port up to and including this clock. The flags
   never see the commands of the clock they are used for, so stage 3 of the scheduler applies the same-clock
-  rules itself (one direction, different bank groups and column positions, no column to the bank of the row
-  command, no column beside PREA, REFab, MRS, SRE or SRX).
+  rules itself. The two column slots keep to one direction, different bank groups and different column
+  positions. ACT, REFpb, REFab, MRS, SRE and SRX need their banks closed and a column needs its bank open, so
+  the flags of one clock never allow both. A PRE or PREA that meets a column of its clock is cancelled and
+  waits. A forced one never meets a column, because the forced hold keeps the columns off its banks.
 - rsd_rq clears the pending bit of a granted column in the clock it is on the port, and stage 1 of the
   scheduler registers it one clock later. A candidate can therefore be two clocks stale, and stage 3 skips any
   candidate that matches the grants of the two previous clocks.
 - A row-hit bit can be three clocks stale. rsd_bank keeps a closed bank precharging for at least six slots,
   whatever tRP holds, so a bank cannot close and reopen in that time, and a bank that rsd_bank reports open
   for a column command holds the row that the hit bit saw.
+
+Stage 3
+-------
+
+Stage 3 has the least time of the three stages, because the bank flags and the refresh request reach it late
+in the clock. The column choice therefore does not wait for the row slot. The row slot is chosen beside it,
+and a PRE or PREA that meets a granted column is cancelled at the end.
+
+- Slot 0 takes, in each bank group, the first candidate that passes the recheck, else the second. Urgent
+  groups go first, then the group that slot 0 served last clock, then round robin.
+- Slot 1 is chosen five times in parallel, once for each outcome of slot 0 (one of the four bank groups, or
+  none), and the outcome of slot 0 selects one result. Each copy leaves out the bank group and the column
+  position that slot 0 would take.
+- The auto-precharge hint and the stream flags are worked out per candidate before the choice and selected
+  with the grant. The bank arrays of the stream flags are written one clock after the grant, and a compare
+  with the banks on the port stands in for that clock.
 
 Row close
 ---------

@@ -32,6 +32,8 @@ rtl/rsd_sched_oldest.v
 rtl/rsd_sched_state.v
 rtl/rsd_sched_pick.v
 rtl/rsd_sched_row.v
+rtl/rsd_sched_group.v
+rtl/rsd_sched_col.v
 rtl/rsd_sched.v
 rtl/rsd_ref.v
 rtl/rsd_init.v

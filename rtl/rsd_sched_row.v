@@ -31,9 +31,10 @@ module rsd_sched_row #(
     row_urgent_s2,
     idle_valid_s2,
     idle_bank_s2,
-    row_next_banked,
-    row_next_all,
+    row_next_pre,
+    row_next_prea,
     row_next_bank,
+    row_cancel,
     col_hold_all,
     col_hold_bank,
     sc_row_valid,
@@ -86,10 +87,11 @@ module rsd_sched_row #(
   input wire idle_valid_s2;
   input wire [RSD_BANK_W-1:0] idle_bank_s2;
 
-  // EXCLUSION OF COLUMNS IN THE SAME CLOCK
-  output wire row_next_banked;  // the next row command targets row_next_bank
-  output wire row_next_all;  // the next row command targets every bank
+  // ROW COMMAND AGAINST THE COLUMNS OF THE SAME CLOCK
+  output wire row_next_pre;
+  output wire row_next_prea;
   output reg [RSD_BANK_W-1:0] row_next_bank;
+  input wire row_cancel;  // a column goes to the bank of the PRE, or beside the PREA
   output wire col_hold_all;
   output wire col_hold_bank;  // no column to ref_req_bank
 
@@ -253,11 +255,12 @@ module rsd_sched_row #(
     end
   end
 
-  // Same-clock exclusion of columns by the row command
-
-  assign row_next_banked = row_next_valid & ((row_next_cmd == RSD_CMD_ACT) |
-      (row_next_cmd == RSD_CMD_PRE) | (row_next_cmd == RSD_CMD_REFPB));
-  assign row_next_all = row_next_valid & ~row_next_banked;
+  // Columns of the same clock
+  // A column wins over a PRE to its bank or a PREA, which then waits. A forced
+  // PRE or PREA never meets a column, because col_hold_bank and col_hold_all
+  // keep the columns away.
+  assign row_next_pre  = row_next_valid & (row_next_cmd == RSD_CMD_PRE);
+  assign row_next_prea = row_next_valid & (row_next_cmd == RSD_CMD_PREA);
 
   // ROW SLOT REGISTERS
   always @(posedge clk or negedge rst_n) begin
@@ -271,14 +274,14 @@ module rsd_sched_row #(
       sc_ref_ack   <= 1'b0;
       sc_init_ack  <= 1'b0;
     end else begin
-      sc_row_valid <= row_next_valid;
+      sc_row_valid <= row_next_valid & ~row_cancel;
       sc_row_cmd   <= row_next_cmd;
       sc_row_bank  <= row_next_bank;
       sc_row_row   <= row_next_row;
       sc_row_mr    <= row_next_mr;
       sc_row_value <= row_next_value;
-      sc_ref_ack   <= ref_ack_next;
-      sc_init_ack  <= init_ack_next;
+      sc_ref_ack   <= ref_ack_next & ~row_cancel;
+      sc_init_ack  <= init_ack_next & ~row_cancel;
     end
   end
 

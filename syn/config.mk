@@ -25,6 +25,8 @@ export SYNTH_HDL_FRONTEND = slang
 # The hazard and age matrices of the queues unroll past slang's default limit of 4,000 at depth 32.
 export SYNTH_SLANG_ARGS = --unroll-limit=100000
 export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL ?= 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 1000
 export ADDER_MAP_FILE :=
 
 # CORNERS
