@@ -283,6 +283,7 @@ module rsd_sched #(
   // Read/write mode
   reg write_mode_q;
   reg [MODE_DWELL_W-1:0] mode_dwell_q;  // clocks since the last switch, saturating
+  reg [QUEUE_DEPTH-1:0] write_batch_q;  // live writes of the clock write mode began
   wire [COUNT_W-1:0] wr_issue_count;
   genvar gentry;
   wire [QUEUE_DEPTH-1:0] rd_issue_any_s1;
@@ -307,6 +308,7 @@ module rsd_sched #(
   wire wr_live;
   wire rd_urgent_live;
   wire wr_urgent_live;
+  wire batch_live;
   wire dwell_done;
   wire urgent_pulls_read;
   wire urgent_pulls_write;
@@ -325,15 +327,20 @@ module rsd_sched #(
   assign urgent_pulls_write = wr_urgent_live & (~rd_urgent_live | (~write_mode_q & dwell_done));
   assign to_write = ~write_mode_q & (urgent_pulls_write |
       (~rd_urgent_live & wr_live & ((wr_issue_count >= cfg_wr_high) | ~rd_live)));
+  // Write mode drains its whole batch before the low watermark can end it, so
+  // the youngest writes of a batch are not left behind a read stream.
+  assign batch_live = |(write_batch_q & wr_alive_s1);
   assign to_read = write_mode_q & (urgent_pulls_read |
-      (~wr_urgent_live & rd_live & ((wr_issue_count <= cfg_wr_low) | ~wr_live)));
+      (~wr_urgent_live & rd_live & (((wr_issue_count <= cfg_wr_low) & ~batch_live) | ~wr_live)));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_mode_q <= 1'b0;
-      mode_dwell_q <= {MODE_DWELL_W{1'b0}};
+      write_mode_q  <= 1'b0;
+      mode_dwell_q  <= {MODE_DWELL_W{1'b0}};
+      write_batch_q <= {QUEUE_DEPTH{1'b0}};
     end else begin
-      write_mode_q <= (write_mode_q | to_write) & ~to_read;
+      write_mode_q  <= (write_mode_q | to_write) & ~to_read;
+      write_batch_q <= (to_write ? wr_alive_s1 : write_batch_q) & wr_alive_s1;
       if (to_write || to_read) begin
         mode_dwell_q <= {MODE_DWELL_W{1'b0}};
       end else if (!dwell_done) begin

@@ -44,6 +44,7 @@ module rsd_sched_checker #(
     input logic sc_write_mode,
     input logic rd_live,
     input logic wr_live,
+    input logic [QUEUE_DEPTH-1:0] wr_alive_s1,
     input logic rd_urgent_live,
     input logic wr_urgent_live,
     input logic urgent_pulls_read,
@@ -214,6 +215,19 @@ module rsd_sched_checker #(
   int write_count;
   assign write_count = issuable_writes(wr_issue_q);
 
+  // WRITE BATCH
+  // The live writes of the last read-mode clock, less those that stopped being live since.
+  logic [QUEUE_DEPTH-1:0] batch;
+  logic batch_live;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) batch <= '0;
+    else if (!sc_write_mode) batch <= wr_alive_s1;
+    else batch <= batch & wr_alive_s1;
+  end
+
+  assign batch_live = sc_write_mode && (batch & wr_alive_s1) != '0;
+
   // SAME-CLOCK RULES
   a_pair_direction :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -283,7 +297,8 @@ module rsd_sched_checker #(
   ));
   a_leave_write :
   assert property (@(posedge clk) disable iff (!rst_n) sc_write_mode ##1 !sc_write_mode |-> $past(
-      urgent_pulls_read || (!wr_urgent_live && rd_live && (write_count <= cfg_wr_low || !wr_live))
+      urgent_pulls_read ||
+      (!wr_urgent_live && rd_live && ((write_count <= cfg_wr_low && !batch_live) || !wr_live))
   ));
   a_high_watermark :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -338,6 +353,7 @@ bind rsd_sched rsd_sched_checker #(
     .sc_write_mode(sc_write_mode),
     .rd_live(rd_live),
     .wr_live(wr_live),
+    .wr_alive_s1(wr_alive_s1),
     .rd_urgent_live(rd_urgent_live),
     .wr_urgent_live(wr_urgent_live),
     .urgent_pulls_read(urgent_pulls_read),
