@@ -357,6 +357,59 @@ reads the column into a read entry, merges the new bytes, and writes the whole c
 against every later access to the column. RMW read entries are granted to the oldest unfilled partial write
 first, and at least one read entry stays reserved for them.
 
+Scheduling
+----------
+
+Each PC issues its column commands in one direction at a time. In read mode it issues only RD and in write
+mode only WR, so the direction of the column commands on the port shows the mode. Within a mode the column
+slots serve row hits. Entries are ranked by urgency, then read-merge-write reads, then age, and this rank is
+what "older" means below.
+
+Read/write mode
+~~~~~~~~~~~~~~~
+
+The mode rules use these terms, each taken from the queue state of one clock:
+
+- A column may issue when its data is whole (for a write) and no older access to the same column holds it
+  back.
+- An entry is live when it has a column that may issue, unless its bank is open, the entry misses the open
+  row, and an entry of the other direction with a column that may issue hits it.
+- W is the number of write entries with a column that may issue, leaving out columns on the port in that clock
+  and columns kept off their bank by an urgent entry (see urgency). The high and low watermarks are the
+  fields of WATERMARK.
+- An entry counts as urgent when it is urgent as described under the age cap and has a column that may issue.
+
+The PC switches as follows:
+
+- From read mode to write mode when no read entry is urgent, some write entry is live, and either W is at
+  least the high watermark or no read entry is live. The write entries that are live in that clock form the
+  write batch. An entry leaves the batch in the first clock in which it is not live.
+- From write mode to read mode when no write entry is urgent, some read entry is live, and either no write
+  entry is live, or W is at most the low watermark and no entry of the batch is live.
+- When entries of one direction only are urgent, the PC switches to that direction and stays there. When both
+  directions have urgent entries, it stays in its mode for 31 clocks after the first clock of the mode and then
+  switches.
+
+The first column command of the new mode can reach the port four clocks after the queue state that caused the
+switch. Because the batch must drain before the low watermark can end write mode, a read queue that never runs
+dry cannot leave the youngest writes of a batch waiting for urgency.
+
+Row commands of both directions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each direction offers the row slot the ACT or PRE of its two oldest entries that wait for one. Among the offered commands that are legal in the clock, the row slot takes them in this
+order:
+
+- an urgent entry's command before a command of an entry that is not urgent;
+- among commands of equal urgency, the current mode's direction first, unless only the other direction has an
+  urgent entry among those it offers, and then the other direction first;
+- within one direction, the older entry first.
+
+For example, when a read and a write each wait for a legal row command and neither is urgent, the one of the
+current mode goes first. The mode that decides is the one that selects the column commands of the same clock.
+A forced refresh request goes ahead of all of these, and an unforced one waits until none of them wants the
+row slot.
+
 Age cap
 -------
 
