@@ -150,9 +150,11 @@ Budgets
        oldest-ready tree in one clock, about 3.2 ns against 2.5 ns.
      - medium
      - Grants are registered. Stage 2 offers two candidates per bank group, and stage 3 skips one that
-       matches a recent grant.
-     - make synth-rsd_sched at 48 banks and depth 32: the five worst paths (-696 ps) run from the refresh
-       request input, not through the grant feedback. The scheduler does not meet 400 MHz yet (README)
+       matches a recent grant. Stage 3 chooses the columns without waiting for the row slot and chooses
+       slot 1 for every outcome of slot 0 in parallel.
+     - make synth-rsd_sched at 48 banks and depth 32 meets 400 MHz at the slow corner (+222 ps). The worst
+       path runs from the refresh request input through the row slot to its acks. The run predates the
+       write batch of the mode logic, which has not been timed
    * - B5
      - At depth 8 each column-group RAM holds 2,048 bits and would stay as flops, 32,768 of them in all,
        and the reduced-size layout would carry none of the macros of the full design.
