@@ -61,6 +61,28 @@ and stays open until its last chunk. A bank whose last row was streamed to its l
 open from the first chunk as well, because a stream often finds one chunk of a row alone in the queue. A PRE to
 the bank drops that hint, so random traffic soon returns to auto-precharge.
 
+Row commands
+------------
+
+Stage 1 marks an entry as a row candidate when it needs an ACT or a PRE. For an ACT it only asks that the
+entry's own bank is closed and past its own timers (bk_idle from rsd_bank). The channel limits (tRRDS,
+tRRDL, tFAW and tRREFD) are left to the recheck in stage 3. They open and close from one clock to the next,
+and a filter in stage 1 would keep every ACT candidate two clocks behind the end of each window.
+
+Stage 2 offers one row candidate per bank group, the oldest entry of that group that needs a row command
+(urgent entries sort first in the age matrix). It is taken from the current mode unless only the other
+direction has one in that group, or the other one alone is urgent. Stage 3 takes the first legal candidate,
+an urgent one first, and the order of the four groups rotates every clock. An ACT issued in the last two
+clocks still shows as a stale candidate and tRRDL holds its group, so candidates from the other groups keep
+the row slot busy. This also spreads the rows opened ahead of the columns over the bank groups, which the
+two column slots need.
+
+A row that only the other direction still hits does not hold off a miss of the current mode. In read mode a
+read may close a row that only queued writes hit, and in write mode a write may close a row that only reads
+hit. The other direction opens no row in a bank where entries of the current mode wait, so the two
+directions cannot take turns reopening one bank. Without this, a read to a bank whose open row was kept for
+queued writes waited for the next write drain, and every later read of its AXI ID waited behind it.
+
 Queues
 ------
 

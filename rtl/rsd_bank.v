@@ -35,6 +35,7 @@ module rsd_bank #(
     bk_open,
     bk_row,
     bk_act_ok,
+    bk_idle,
     bk_pre_ok,
     bk_refpb_ok,
     bk_rd_ok,
@@ -89,6 +90,7 @@ module rsd_bank #(
 
   // LEGALITY FOR THE NEXT CLOCK
   output wire [NUM_BANKS-1:0] bk_act_ok;
+  output wire [NUM_BANKS-1:0] bk_idle;  // closed, and its own timers allow an ACT
   output wire [NUM_BANKS-1:0] bk_pre_ok;
   output wire [NUM_BANKS-1:0] bk_refpb_ok;
   output wire [RSD_NUM_SLOTS*NUM_BANKS-1:0] bk_rd_ok;  // [slot*NUM_BANKS+bank]
@@ -555,8 +557,9 @@ module rsd_bank #(
   wire [SLOTS-1:0] wr_channel_ready;
 
   assign act_channel_ready = channel_row_ready & rrds_ready & faw_ready;
-  assign rd_channel_ready  = channel_col_ready & wtrs_ready;
-  assign wr_channel_ready  = channel_col_ready & rtw_ready;
+  assign bk_idle = bank_idle;
+  assign rd_channel_ready = channel_col_ready & wtrs_ready;
+  assign wr_channel_ready = channel_col_ready & rtw_ready;
 
   genvar b;
   generate

@@ -264,6 +264,7 @@ module rsd_pc #(
   wire [NUM_BANKS-1:0] bk_open;
   wire [NUM_BANKS*ROW_W-1:0] bk_row;
   wire [NUM_BANKS-1:0] bk_act_ok;
+  wire [NUM_BANKS-1:0] bk_idle;
   wire [NUM_BANKS-1:0] bk_pre_ok;
   wire [NUM_BANKS-1:0] bk_refpb_ok;
   wire [RSD_NUM_SLOTS*NUM_BANKS-1:0] bk_rd_ok;
@@ -508,6 +509,7 @@ module rsd_pc #(
       .bk_open     (bk_open),
       .bk_row      (bk_row),
       .bk_act_ok   (bk_act_ok),
+      .bk_idle     (bk_idle),
       .bk_pre_ok   (bk_pre_ok),
       .bk_refpb_ok (bk_refpb_ok),
       .bk_rd_ok    (bk_rd_ok),
@@ -551,6 +553,7 @@ module rsd_pc #(
       .rq_hold_pos       (rq_hold_pos),
       .bk_open           (bk_open),
       .bk_act_ok         (bk_act_ok),
+      .bk_idle           (bk_idle),
       .bk_pre_ok         (bk_pre_ok),
       .bk_refpb_ok       (bk_refpb_ok),
       .bk_rd_ok          (bk_rd_ok),

@@ -30,6 +30,7 @@ module rsd_sched #(
     rq_hold_pos,
     bk_open,
     bk_act_ok,
+    bk_idle,
     bk_pre_ok,
     bk_refpb_ok,
     bk_rd_ok,
@@ -104,6 +105,7 @@ module rsd_sched #(
   // BANK STATE AND LEGALITY FROM RSD_BANK
   input wire [NUM_BANKS-1:0] bk_open;
   input wire [NUM_BANKS-1:0] bk_act_ok;
+  input wire [NUM_BANKS-1:0] bk_idle;
   input wire [NUM_BANKS-1:0] bk_pre_ok;
   input wire [NUM_BANKS-1:0] bk_refpb_ok;
   input wire [RSD_NUM_SLOTS*NUM_BANKS-1:0] bk_rd_ok;
@@ -156,7 +158,7 @@ module rsd_sched #(
   localparam integer NUM_GROUPS = 1 << RSD_BG_W;
   localparam integer NUM_RANKS = 2;  // first and second candidate of a bank group
   localparam integer NUM_CANDS = NUM_GROUPS * NUM_RANKS;
-  localparam integer NUM_ROW_CANDS = 4;  // first and second of each direction
+  localparam integer NUM_ROW_CANDS = 4;  // one per bank group
   localparam integer HISTORY = 3;  // clocks a granted column can still show as pending
   localparam integer COUNT_W = ENTRY_W + 1;
   localparam integer MODE_DWELL_W = 5;  // 31 clocks per direction when both have urgent entries
@@ -234,6 +236,7 @@ module rsd_sched #(
   wire [RSD_BANK_W-1:0] idle_bank_s1;
 
   wire urgent_row_s1;
+  reg write_mode_q;
 
   rsd_sched_state #(
       .NUM_BANKS(NUM_BANKS),
@@ -243,6 +246,7 @@ module rsd_sched #(
       .clk(clk),
       .rst_n(rst_n),
       .cfg_idle_close(cfg_idle_close),
+      .write_mode(write_mode_q),
       .rq_rd_pend(rq_rd_pend),
       .rq_rd_issue(rq_rd_issue),
       .rq_rd_bank(rq_rd_bank),
@@ -261,7 +265,7 @@ module rsd_sched #(
       .rq_wr_older(rq_wr_older),
       .rq_wr_urgent(rq_wr_urgent),
       .bk_open(bk_open),
-      .bk_act_ok(bk_act_ok),
+      .bk_idle(bk_idle),
       .bk_pre_ok(bk_pre_ok),
       .sc_col_valid(sc_col_valid),
       .sc_col_bank(sc_col_bank),
@@ -299,7 +303,6 @@ module rsd_sched #(
   // ==========================================================================
 
   // Read/write mode
-  reg write_mode_q;
   reg [MODE_DWELL_W-1:0] mode_dwell_q;  // clocks since the last switch, saturating
   wire [COUNT_W-1:0] wr_issue_count;
   genvar gentry;

@@ -51,7 +51,7 @@ module rsd_sched_pick #(
   localparam integer NUM_GROUPS = 1 << RSD_BG_W;
   localparam integer NUM_RANKS = 2;  // first and second candidate of a bank group
   localparam integer NUM_CANDS = NUM_GROUPS * NUM_RANKS;
-  localparam integer NUM_ROW_CANDS = 4;  // first and second of each direction
+  localparam integer NUM_ROW_CANDS = NUM_GROUPS;  // one per bank group
   localparam integer GROUP_W = RSD_BG_W;
   localparam integer COL_PACK_W = ENTRY_W + RSD_CHUNK_COLS + RSD_BANK_W + RSD_CHUNK_W + 2;
   localparam integer ROW_PACK_W = 1 + RSD_BANK_W + ROW_W + 1;
@@ -112,7 +112,7 @@ module rsd_sched_pick #(
   output reg [NUM_CANDS-1:0] cand_urgent_s2;
   output reg [NUM_CANDS-1:0] cand_keep_s2;  // another entry hits the row
 
-  // ROW CANDIDATES IN ORDER OF PREFERENCE
+  // ROW CANDIDATES IN ORDER OF PREFERENCE, ONE PER BANK GROUP
   output reg [NUM_ROW_CANDS-1:0] row_valid_s2;
   output reg [NUM_ROW_CANDS-1:0] row_act_s2;  // ACT, else PRE
   output reg [NUM_ROW_CANDS*RSD_BANK_W-1:0] row_bank_s2;
@@ -232,89 +232,111 @@ module rsd_sched_pick #(
     end
   endgenerate
 
-  // Row candidates of both directions
-  wire [QUEUE_DEPTH-1:0] rd_row_first;
-  wire [QUEUE_DEPTH-1:0] rd_row_second;
-  wire [QUEUE_DEPTH-1:0] wr_row_first;
-  wire [QUEUE_DEPTH-1:0] wr_row_second;
-  wire [ ROW_PACK_W-1:0] rd_row_pick;
-  wire [ ROW_PACK_W-1:0] rd_row_spare;
-  wire [ ROW_PACK_W-1:0] wr_row_pick;
-  wire [ ROW_PACK_W-1:0] wr_row_spare;
+  // Row candidates, one per bank group
+  // Each bank group offers its oldest entry that needs an ACT or a PRE, taken from the current
+  // mode unless only the other direction has one there or the other one alone is urgent. Four
+  // bank groups give stage 3 a legal ACT in most clocks even while the last two ACTs still show
+  // as stale candidates and tRRDL holds their groups. The order rotates every clock, so no
+  // bank group is preferred for long.
+  wire [QUEUE_DEPTH-1:0] rd_row_ready;
+  wire [QUEUE_DEPTH-1:0] wr_row_ready;
+  wire [NUM_GROUPS-1:0] group_row_valid;
+  wire [NUM_GROUPS*ROW_PACK_W-1:0] group_row_pack;
 
-  rsd_sched_oldest #(
-      .NUM_ENTRIES(QUEUE_DEPTH)
-  ) u_rd_row_oldest (
-      .ready (rd_act_s1 | rd_pre_s1),
-      .ahead (rd_ahead_s1),
-      .first (rd_row_first),
-      .second(rd_row_second)
-  );
+  assign rd_row_ready = rd_act_s1 | rd_pre_s1;
+  assign wr_row_ready = wr_act_s1 | wr_pre_s1;
 
-  rsd_sched_oldest #(
-      .NUM_ENTRIES(QUEUE_DEPTH)
-  ) u_wr_row_oldest (
-      .ready (wr_act_s1 | wr_pre_s1),
-      .ahead (wr_ahead_s1),
-      .first (wr_row_first),
-      .second(wr_row_second)
-  );
+  generate
+    for (group = 0; group < NUM_GROUPS; group = group + 1) begin : g_row_group
+      wire [QUEUE_DEPTH-1:0] rd_group_ready;
+      wire [QUEUE_DEPTH-1:0] wr_group_ready;
+      wire [QUEUE_DEPTH-1:0] rd_first;
+      wire [QUEUE_DEPTH-1:0] wr_first;
+      // Only the oldest of each group is used.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [QUEUE_DEPTH-1:0] rd_second;
+      wire [QUEUE_DEPTH-1:0] wr_second;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [ROW_PACK_W-1:0] rd_pick;
+      wire [ROW_PACK_W-1:0] wr_pick;
+      wire rd_any;
+      wire wr_any;
+      wire pick_write;
 
-  rsd_sched_select #(
-      .NUM_ENTRIES(QUEUE_DEPTH),
-      .WIDTH(ROW_PACK_W)
-  ) u_rd_row_select (
-      .select(rd_row_first),
-      .data  (rd_row_pack),
-      .result(rd_row_pick)
-  );
+      for (gentry = 0; gentry < QUEUE_DEPTH; gentry = gentry + 1) begin : g_member
+        assign rd_group_ready[gentry] = rd_row_ready[gentry] &
+            (rd_bank_s1[gentry*RSD_BANK_W+RSD_BA_W+:GROUP_W] == group);
+        assign wr_group_ready[gentry] = wr_row_ready[gentry] &
+            (wr_bank_s1[gentry*RSD_BANK_W+RSD_BA_W+:GROUP_W] == group);
+      end
 
-  rsd_sched_select #(
-      .NUM_ENTRIES(QUEUE_DEPTH),
-      .WIDTH(ROW_PACK_W)
-  ) u_rd_row_spare (
-      .select(rd_row_second),
-      .data  (rd_row_pack),
-      .result(rd_row_spare)
-  );
+      rsd_sched_oldest #(
+          .NUM_ENTRIES(QUEUE_DEPTH)
+      ) u_rd_oldest (
+          .ready (rd_group_ready),
+          .ahead (rd_ahead_s1),
+          .first (rd_first),
+          .second(rd_second)
+      );
 
-  rsd_sched_select #(
-      .NUM_ENTRIES(QUEUE_DEPTH),
-      .WIDTH(ROW_PACK_W)
-  ) u_wr_row_select (
-      .select(wr_row_first),
-      .data  (wr_row_pack),
-      .result(wr_row_pick)
-  );
+      rsd_sched_oldest #(
+          .NUM_ENTRIES(QUEUE_DEPTH)
+      ) u_wr_oldest (
+          .ready (wr_group_ready),
+          .ahead (wr_ahead_s1),
+          .first (wr_first),
+          .second(wr_second)
+      );
 
-  rsd_sched_select #(
-      .NUM_ENTRIES(QUEUE_DEPTH),
-      .WIDTH(ROW_PACK_W)
-  ) u_wr_row_spare (
-      .select(wr_row_second),
-      .data  (wr_row_pack),
-      .result(wr_row_spare)
-  );
+      rsd_sched_select #(
+          .NUM_ENTRIES(QUEUE_DEPTH),
+          .WIDTH(ROW_PACK_W)
+      ) u_rd_select (
+          .select(rd_first),
+          .data  (rd_row_pack),
+          .result(rd_pick)
+      );
 
-  // Row candidates in order of preference
-  // Urgency decides between the directions, then the current mode.
-  wire rd_row_any;
-  wire wr_row_any;
-  wire row_pick_write;
-  wire [NUM_ROW_CANDS-1:0] row_valid_d;
-  wire [NUM_ROW_CANDS*ROW_PACK_W-1:0] row_pack_d;
+      rsd_sched_select #(
+          .NUM_ENTRIES(QUEUE_DEPTH),
+          .WIDTH(ROW_PACK_W)
+      ) u_wr_select (
+          .select(wr_first),
+          .data  (wr_row_pack),
+          .result(wr_pick)
+      );
 
-  assign rd_row_any = |rd_row_first;
-  assign wr_row_any = |wr_row_first;
-  assign row_pick_write = wr_row_any & (~rd_row_any |
-      (wr_row_pick[RP_URGENT] & ~rd_row_pick[RP_URGENT]) |
-      (write_mode & ~(rd_row_pick[RP_URGENT] & ~wr_row_pick[RP_URGENT])));
-  assign row_valid_d = row_pick_write ?
-      {|rd_row_second, rd_row_any, |wr_row_second, wr_row_any} :
-      {|wr_row_second, wr_row_any, |rd_row_second, rd_row_any};
-  assign row_pack_d = row_pick_write ?
-      {rd_row_spare, rd_row_pick, wr_row_spare, wr_row_pick} :
-      {wr_row_spare, wr_row_pick, rd_row_spare, rd_row_pick};
+      assign rd_any = |rd_first;
+      assign wr_any = |wr_first;
+      assign pick_write = wr_any & (~rd_any | (wr_pick[RP_URGENT] & ~rd_pick[RP_URGENT]) |
+          (write_mode & ~(rd_pick[RP_URGENT] & ~wr_pick[RP_URGENT])));
+      assign group_row_valid[group] = rd_any | wr_any;
+      assign group_row_pack[group*ROW_PACK_W+:ROW_PACK_W] = pick_write ? wr_pick : rd_pick;
+    end
+  endgenerate
+
+  // Rotation of the group order
+  reg [GROUP_W-1:0] row_turn_q;
+  reg [NUM_ROW_CANDS-1:0] row_valid_d;
+  reg [NUM_ROW_CANDS*ROW_PACK_W-1:0] row_pack_d;
+  reg [GROUP_W-1:0] turn_group;
+  integer turn;
+
+  always @* begin
+    for (turn = 0; turn < NUM_ROW_CANDS; turn = turn + 1) begin
+      turn_group = row_turn_q + turn[GROUP_W-1:0];
+      row_valid_d[turn] = group_row_valid[turn_group];
+      row_pack_d[turn*ROW_PACK_W+:ROW_PACK_W] = group_row_pack[turn_group*ROW_PACK_W+:ROW_PACK_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_turn_q <= {GROUP_W{1'b0}};
+    end else begin
+      row_turn_q <= row_turn_q + 1'b1;
+    end
+  end
 
   // UNPACKED FIELDS
   wire [NUM_CANDS*ENTRY_W-1:0] cand_entry_d;

@@ -49,7 +49,7 @@ module rsd_sched_row #(
   `include "rsd_defs.vh"
 
   localparam integer NUM_CODES = 1 << RSD_BANK_W;
-  localparam integer NUM_ROW_CANDS = 4;  // first and second of each direction
+  localparam integer NUM_ROW_CANDS = 4;  // one per bank group
 
   input wire clk;
   input wire rst_n;

@@ -7,6 +7,7 @@ module rsd_sched_state #(
     clk,
     rst_n,
     cfg_idle_close,
+    write_mode,
     rq_rd_pend,
     rq_rd_issue,
     rq_rd_bank,
@@ -25,7 +26,7 @@ module rsd_sched_state #(
     rq_wr_older,
     rq_wr_urgent,
     bk_open,
-    bk_act_ok,
+    bk_idle,
     bk_pre_ok,
     sc_col_valid,
     sc_col_bank,
@@ -65,6 +66,7 @@ module rsd_sched_state #(
   input wire clk;
   input wire rst_n;
   input wire [RSD_TIMER_W-1:0] cfg_idle_close;  // clocks before an idle row closes, 0 disables
+  input wire write_mode;
 
   // ENTRY STATE FROM RSD_RQ
   input wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rq_rd_pend;
@@ -87,7 +89,7 @@ module rsd_sched_state #(
 
   // BANK STATE AND LEGALITY
   input wire [NUM_BANKS-1:0] bk_open;
-  input wire [NUM_BANKS-1:0] bk_act_ok;
+  input wire [NUM_BANKS-1:0] bk_idle;  // closed, and the bank's own timers allow an ACT
   input wire [NUM_BANKS-1:0] bk_pre_ok;
 
   // COLUMN COMMANDS ON THE PORT
@@ -131,11 +133,11 @@ module rsd_sched_state #(
 
   // BANK FLAGS OVER ALL BANK CODES
   wire [NUM_CODES-1:0] open_pad;
-  wire [NUM_CODES-1:0] act_ok_pad;
+  wire [NUM_CODES-1:0] idle_pad;
   wire [NUM_CODES-1:0] pre_ok_pad;
 
   assign open_pad   = {{(NUM_CODES - NUM_BANKS) {1'b0}}, bk_open};
-  assign act_ok_pad = {{(NUM_CODES - NUM_BANKS) {1'b0}}, bk_act_ok};
+  assign idle_pad   = {{(NUM_CODES - NUM_BANKS) {1'b0}}, bk_idle};
   assign pre_ok_pad = {{(NUM_CODES - NUM_BANKS) {1'b0}}, bk_pre_ok};
 
   // Issuable entries
@@ -153,6 +155,8 @@ module rsd_sched_state #(
   // Bank summaries
   reg [NUM_CODES-1:0] bank_rd_hit;  // an issuable read hits the open row
   reg [NUM_CODES-1:0] bank_wr_hit;
+  reg [NUM_CODES-1:0] bank_rd_any;  // an issuable read waits
+  reg [NUM_CODES-1:0] bank_wr_any;
   reg [NUM_CODES-1:0] bank_urgent;  // an issuable urgent entry waits
   reg [NUM_CODES-1:0] bank_urgent_hit;
   reg [NUM_CODES-1:0] bank_urgent_miss;  // an issuable urgent entry needs another row
@@ -161,6 +165,8 @@ module rsd_sched_state #(
   always @* begin
     bank_rd_hit = {NUM_CODES{1'b0}};
     bank_wr_hit = {NUM_CODES{1'b0}};
+    bank_rd_any = {NUM_CODES{1'b0}};
+    bank_wr_any = {NUM_CODES{1'b0}};
     bank_urgent = {NUM_CODES{1'b0}};
     bank_urgent_hit = {NUM_CODES{1'b0}};
     bank_urgent_miss = {NUM_CODES{1'b0}};
@@ -170,6 +176,12 @@ module rsd_sched_state #(
       end
       if (wr_issue_any[entry] && rq_wr_hit[entry]) begin
         bank_wr_hit[rq_wr_bank[entry*RSD_BANK_W+:RSD_BANK_W]] = 1'b1;
+      end
+      if (rd_issue_any[entry]) begin
+        bank_rd_any[rq_rd_bank[entry*RSD_BANK_W+:RSD_BANK_W]] = 1'b1;
+      end
+      if (wr_issue_any[entry]) begin
+        bank_wr_any[rq_wr_bank[entry*RSD_BANK_W+:RSD_BANK_W]] = 1'b1;
       end
       if (rd_issue_any[entry] && rq_rd_urgent[entry]) begin
         bank_urgent[rq_rd_bank[entry*RSD_BANK_W+:RSD_BANK_W]] = 1'b1;
@@ -251,11 +263,18 @@ module rsd_sched_state #(
     end
   end
 
-  // Per-entry_index row needs and column readiness
-  // A non-urgent entry_index opens no row in a bank where an urgent entry_index waits. An
-  // urgent entry_index may close a row that still has hits, unless one of them is urgent.
+  // Per-entry row needs and column readiness
+  // A non-urgent entry opens no row in a bank where an urgent entry waits. An
+  // urgent entry may close a row that still has hits, unless one of them is urgent.
   // Columns of non-urgent entries stay off a bank whose urgent entry needs a PRE, because a
   // row-hit stream would otherwise push tRTP or write recovery out for as long as it lasts.
+  // An ACT candidate needs only its own bank closed and ready. tRRD, tFAW and tRREFD are left
+  // to the recheck in stage 3, because a filter here would hold every ACT candidate back for
+  // two clocks after each of those windows ends.
+  // Hits of the other direction do not keep a row open against a miss of the current mode.
+  // A row held only by queued writes would otherwise stall the reads of another row in that
+  // bank until the next write drain, and their AXI IDs behind them. For the same reason the
+  // other direction opens no row in a bank where the current mode has entries waiting.
   reg [QUEUE_DEPTH-1:0] rd_act_d;
   reg [QUEUE_DEPTH-1:0] rd_pre_d;
   reg [QUEUE_DEPTH-1:0] rd_alive_d;
@@ -275,22 +294,26 @@ module rsd_sched_state #(
       rd_code = rq_rd_bank[entry_index*RSD_BANK_W+:RSD_BANK_W];
       wr_code = rq_wr_bank[entry_index*RSD_BANK_W+:RSD_BANK_W];
 
-      rd_act_d[entry_index] = rd_issue_any[entry_index] & ~open_pad[rd_code] & act_ok_pad[rd_code] &
-          (rq_rd_urgent[entry_index] | ~bank_urgent[rd_code]);
+      rd_act_d[entry_index] = rd_issue_any[entry_index] & idle_pad[rd_code] &
+          (rq_rd_urgent[entry_index] | (~bank_urgent[rd_code] &
+          ~(bank_wr_any[rd_code] & write_mode)));
       rd_pre_d[entry_index] = rd_issue_any[entry_index] & open_pad[rd_code] & ~rq_rd_hit[entry_index] &
           pre_ok_pad[rd_code] & (rq_rd_urgent[entry_index] ? ~bank_urgent_hit[rd_code] :
-          ~(bank_rd_hit[rd_code] | bank_wr_hit[rd_code]));
-      rd_alive_d[entry_index] = rd_issue_any[entry_index] & (rq_rd_hit[entry_index] | ~bank_wr_hit[rd_code]);
+          ~(bank_rd_hit[rd_code] | (bank_wr_hit[rd_code] & write_mode)));
+      rd_alive_d[entry_index] = rd_issue_any[entry_index] &
+          (rq_rd_hit[entry_index] | ~bank_wr_hit[rd_code] | ~write_mode);
       rd_keep_d[entry_index] = bank_keep[rd_code];
       rd_col_hold_d[entry_index*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] = {RSD_CHUNK_COLS{
           ~rq_rd_urgent[entry_index] & bank_urgent_miss[rd_code] & open_pad[rd_code]}};
 
-      wr_act_d[entry_index] = wr_issue_any[entry_index] & ~open_pad[wr_code] & act_ok_pad[wr_code] &
-          (rq_wr_urgent[entry_index] | ~bank_urgent[wr_code]);
+      wr_act_d[entry_index] = wr_issue_any[entry_index] & idle_pad[wr_code] &
+          (rq_wr_urgent[entry_index] | (~bank_urgent[wr_code] &
+          ~(bank_rd_any[wr_code] & ~write_mode)));
       wr_pre_d[entry_index] = wr_issue_any[entry_index] & open_pad[wr_code] & ~rq_wr_hit[entry_index] &
           pre_ok_pad[wr_code] & (rq_wr_urgent[entry_index] ? ~bank_urgent_hit[wr_code] :
-          ~(bank_rd_hit[wr_code] | bank_wr_hit[wr_code]));
-      wr_alive_d[entry_index] = wr_issue_any[entry_index] & (rq_wr_hit[entry_index] | ~bank_rd_hit[wr_code]);
+          ~(bank_wr_hit[wr_code] | (bank_rd_hit[wr_code] & ~write_mode)));
+      wr_alive_d[entry_index] = wr_issue_any[entry_index] &
+          (rq_wr_hit[entry_index] | ~bank_rd_hit[wr_code] | write_mode);
       wr_keep_d[entry_index] = bank_keep[wr_code];
       wr_col_hold_d[entry_index*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] = {RSD_CHUNK_COLS{
           ~rq_wr_urgent[entry_index] & bank_urgent_miss[wr_code] & open_pad[wr_code]}};

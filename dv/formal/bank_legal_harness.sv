@@ -157,6 +157,7 @@ module bank_legal_harness #(
       .bk_open(bk_open),
       .bk_row(bk_row),
       .bk_act_ok(bk_act_ok),
+      .bk_idle(),
       .bk_pre_ok(bk_pre_ok),
       .bk_refpb_ok(bk_refpb_ok),
       .bk_rd_ok(bk_rd_ok),

@@ -296,6 +296,7 @@ module tb_bank;
   wire [NUM_BANKS-1:0] bk_open;
   wire [NUM_BANKS*ROW_W-1:0] bk_row;
   wire [NUM_BANKS-1:0] bk_act_ok;
+  wire [NUM_BANKS-1:0] bk_idle;
   wire [NUM_BANKS-1:0] bk_pre_ok;
   wire [NUM_BANKS-1:0] bk_refpb_ok;
   wire [SLOTS*NUM_BANKS-1:0] bk_rd_ok;
@@ -343,6 +344,7 @@ module tb_bank;
       .bk_open(bk_open),
       .bk_row(bk_row),
       .bk_act_ok(bk_act_ok),
+      .bk_idle(bk_idle),
       .bk_pre_ok(bk_pre_ok),
       .bk_refpb_ok(bk_refpb_ok),
       .bk_rd_ok(bk_rd_ok),
@@ -624,6 +626,16 @@ module tb_bank;
     if (!flag && exact && !rounded) rounding_waits++;
   endfunction
 
+  // bk_idle is the ACT rule of the bank alone, without the channel limits.
+  function automatic void check_idle(int b, longint t);
+    bit exact, rounded;
+    if (m_in_sr) return;
+    exact = !m_open[b] && (t >= precharged_at(b, 0));
+    rounded = !m_open[b] && (t >= precharged_at(b, 1));
+    if (bk_idle[b] && !exact) fail($sformatf("idle[%0d] set but the bank cannot take an ACT", b));
+    if (!bk_idle[b] && rounded) fail($sformatf("idle[%0d] clear but the bank can take an ACT", b));
+  endfunction
+
   function automatic void check_flags();
     longint t0 = cycle * RSD_CLOCK_PS;
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -631,6 +643,7 @@ module tb_bank;
       if (m_open[b] && (bk_row[b*ROW_W+:ROW_W] !== ROW_W'(m_row[b])))
         fail($sformatf("bk_row[%0d] = %0h, expected %0h", b, bk_row[b*ROW_W+:ROW_W], m_row[b]));
       check_flag($sformatf("act_ok[%0d]", b), bk_act_ok[b], K_ACT, b, t0);
+      check_idle(b, t0);
       check_flag($sformatf("pre_ok[%0d]", b), bk_pre_ok[b], K_PRE, b, t0);
       check_flag($sformatf("refpb_ok[%0d]", b), bk_refpb_ok[b], K_REFPB, b, t0);
       for (int s = 0; s < SLOTS; s++) begin

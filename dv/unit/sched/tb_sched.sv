@@ -76,6 +76,7 @@ module tb_sched;
   logic [NUM_BANKS-1:0] bk_open;
   logic [NUM_BANKS*ROW_W-1:0] bk_row;
   logic [NUM_BANKS-1:0] bk_act_ok;
+  logic [NUM_BANKS-1:0] bk_idle;
   logic [NUM_BANKS-1:0] bk_pre_ok;
   logic [NUM_BANKS-1:0] bk_refpb_ok;
   logic [2*NUM_BANKS-1:0] bk_rd_ok;
@@ -149,6 +150,7 @@ module tb_sched;
       .rq_hold_pos(rq_hold_pos),
       .bk_open(bk_open),
       .bk_act_ok(bk_act_ok),
+      .bk_idle(bk_idle),
       .bk_pre_ok(bk_pre_ok),
       .bk_refpb_ok(bk_refpb_ok),
       .bk_rd_ok(bk_rd_ok),
@@ -226,6 +228,7 @@ module tb_sched;
       .bk_open(bk_open),
       .bk_row(bk_row),
       .bk_act_ok(bk_act_ok),
+      .bk_idle(bk_idle),
       .bk_pre_ok(bk_pre_ok),
       .bk_refpb_ok(bk_refpb_ok),
       .bk_rd_ok(bk_rd_ok),
