@@ -397,18 +397,18 @@ dry cannot leave the youngest writes of a batch waiting for urgency.
 Row commands of both directions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each direction offers the row slot the ACT or PRE of its two oldest entries that wait for one. Among the offered commands that are legal in the clock, the row slot takes them in this
-order:
+Each bank group offers the row slot one ACT or PRE. In each direction the group takes the oldest of its
+entries that wait for one, with urgent entries taken as older than every entry that is not urgent. When both
+directions have such an entry, the group offers the current mode's entry, unless only the other direction's
+entry is urgent, and then it offers that one. Among the offered commands that are legal in the clock, the row slot
+takes an urgent entry's command first, and otherwise takes the bank groups in an order that rotates by one
+group every clock.
 
-- an urgent entry's command before a command of an entry that is not urgent;
-- among commands of equal urgency, the current mode's direction first, unless only the other direction has an
-  urgent entry among those it offers, and then the other direction first;
-- within one direction, the older entry first.
-
-For example, when a read and a write each wait for a legal row command and neither is urgent, the one of the
-current mode goes first. The mode that decides is the one that selects the column commands of the same clock.
-A forced refresh request goes ahead of all of these, and an unforced one waits until none of them wants the
-row slot.
+For example, when a read and a write to banks of one bank group each wait for a legal row command and neither
+is urgent, the one of the current mode goes first. The mode that decides is the one that selects the column
+commands of the same clock. When the two wait in different bank groups and neither is urgent, the order is
+free. A forced refresh request goes ahead of all of these, and an unforced one waits until none of them wants
+the row slot.
 
 Age cap
 -------
