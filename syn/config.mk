@@ -25,6 +25,11 @@ export SYNTH_HDL_FRONTEND = slang
 # The hazard and age matrices of the queues unroll past slang's default limit of 4,000 at depth 32.
 export SYNTH_SLANG_ARGS = --unroll-limit=100000
 export SYNTH_ARGS = -noabc
+
+# ABC maps one kept module at a time. A flat pseudo-channel at full size did not
+# finish its mapping in two and a half hours.
+export SYNTH_HIERARCHICAL ?= 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 1000
 export ADDER_MAP_FILE :=
 
 # CORNERS
