@@ -39,7 +39,8 @@ def log_problems(text):
 
 def timing_path(text):
     """Start point, end pin, slack, logic depth and largest fanout of one path."""
-    start = re.search(r"^Startpoint: (\S+) \((.*)\)$", text, re.M)
+    # A long start point name pushes its description onto the next line.
+    start = re.search(r"^Startpoint: (\S+)\s+\(([^)\n]*)\)$", text, re.M)
     slack = re.search(r"^\s+(-?\d+\.\d+)\s+slack \((MET|VIOLATED)\)$", text, re.M)
     arrival = re.search(r"^-+\n(.*?)\n\n", text, re.M | re.S)
     if not (start and slack and arrival and re.search(r"\sdata arrival time$", arrival.group(1))):
@@ -58,15 +59,47 @@ def timing_path(text):
     return start.group(1), pins[-1][1], float(slack.group(1)), depth, fanout
 
 
+def path_list(text, what):
+    """The paths of one report_checks section, or none where it found none."""
+    if text.strip() == "No paths found.":
+        return []
+    reports = re.split(r"^(?=Startpoint: )", text, flags=re.M)[1:]
+    if not reports:
+        fail(f"the {what} does not parse")
+    if len(reports) != text.count("\nEndpoint: ") + text.startswith("Endpoint: "):
+        fail(f"start and end points of the {what} do not pair up")
+    return [timing_path(report) for report in reports]
+
+
+def units(text, cell_count, macro_count, area):
+    """Per-unit rows of the units section, which must add up to the totals."""
+    rows = []
+    for line in text.strip().splitlines():
+        match = re.match(r"^unit (\S+) (\S+) (\d+) (\d+) (\d+\.\d+)$", line)
+        if not match:
+            fail(f"unit line does not parse: {line!r}")
+        instance, module, cells, macros, unit_area = match.groups()
+        rows.append((instance, module, int(cells), int(macros), float(unit_area)))
+    if not rows:
+        fail("the units section is empty")
+    if sum(row[2] for row in rows) != cell_count or sum(row[3] for row in rows) != macro_count:
+        fail("the unit rows do not add up to the cell and macro counts")
+    if abs(sum(row[4] for row in rows) - area) > 0.01 * len(rows):
+        fail("the unit rows do not add up to the area")
+    return rows
+
+
 def synth(log, macros_expected=True):
     path = pathlib.Path(log)
     if not path.is_file():
         fail(f"{log} not found")
     text = path.read_text()
     cells = section(text, "cells")
+    unit_text = section(text, "units")
     checks = section(text, "checks")
     slack = section(text, "worst slack")
     paths = section(text, "worst paths")
+    register_paths = section(text, "worst register paths")
     section(text, "end")
 
     problems = log_problems(text)
@@ -77,39 +110,51 @@ def synth(log, macros_expected=True):
 
     cell_count = int(number(cells, r"^cells (\d+)$", "cell count"))
     macro_count = int(number(cells, r"^macros (\d+)$", "macro count"))
+    area = number(cells, r"^area (\d+\.\d+)$", "area")
     worst = number(slack, r"^worst slack max (-?\d+\.\d+)$", "worst slack")
     total = number(slack, r"^tns max (-?\d+\.\d+)$", "total negative slack")
     if cell_count == 0:
         fail("the netlist has no cells")
     if macros_expected and macro_count == 0:
         fail("no fakeregfile macro in the netlist, so the data buffers were not mapped")
+    rows = units(unit_text, cell_count, macro_count, area)
 
-    reports = re.split(r"^(?=Startpoint: )", paths, flags=re.M)[1:]
-    if not reports:
+    timed = path_list(paths, "worst-path report")
+    if not timed:
         fail("no path in the worst-path report")
-    if len(reports) != paths.count("\nEndpoint: ") + paths.startswith("Endpoint: "):
-        fail("start and end points of the worst-path report do not pair up")
-    timed = [timing_path(report) for report in reports]
     if min(path_slack for _, _, path_slack, _, _ in timed) != worst:
         fail("the worst path does not carry the worst slack")
+    register_timed = path_list(register_paths, "register-path report")
 
-    print(f"cells {cell_count}, macros {macro_count}")
+    print(f"cells {cell_count}, macros {macro_count}, area {area:.1f} um2")
+    print(f"{'instance':<16} {'module':<16} {'cells':>9} {'macros':>6} {'area um2':>10}")
+    for instance, module, unit_cells, unit_macros, unit_area in rows:
+        # A kept module is named after its RTL module, then "$" and its place in the hierarchy.
+        label = "(top level)" if instance == "-" else instance
+        print(f"{label:<16} {module.split('$')[0]:<16} {unit_cells:9d} {unit_macros:6d} {unit_area:10.1f}")
+    if len(rows) == 1:
+        print("flat netlist, so there is no split by unit")
     print(f"worst setup slack {worst:.1f} ps at the slow corner, total negative slack {total:.1f} ps")
-    print(f"{'slack ps':>9} {'depth':>5} {'fanout':>6}  path")
-    for start, end, path_slack, depth, fanout in timed:
-        print(f"{path_slack:9.1f} {depth:5d} {fanout:6d}  {start} -> {end}")
+    for title, listed in (("worst paths", timed), ("worst paths between registers", register_timed)):
+        print(title)
+        if not listed:
+            print("  none")
+            continue
+        print(f"{'slack ps':>9} {'levels':>6} {'fanout':>6}  path")
+        for start, end, path_slack, depth, fanout in listed:
+            print(f"{path_slack:9.1f} {depth:6d} {fanout:6d}  {start} -> {end}")
     if worst < 0:
         fail("negative setup slack")
     print("PASS synth")
 
 
 REQUIRED = {
-    "finish__timing__setup__ws": "worst setup slack",
-    "finish__timing__hold__ws": "worst hold slack",
     "detailedroute__route__drc_errors": "router DRC violations",
     "detailedroute__antenna__violating__nets": "antenna violations",
-    "finish__design__instance__count": "cell count",
+    "finish__design__instance__count": "instances",
+    "finish__design__instance__area": "instance area",
 }
+CORNERS = ("WC", "BC")
 
 
 def metric(metrics, name):
@@ -119,8 +164,35 @@ def metric(metrics, name):
         fail(f"metric {name} is not a number: {metrics[name]!r}")
 
 
-def pnr(work):
-    logs = sorted(pathlib.Path(work).glob("logs/asap7/rsd_hbmc/pnr/*.json"))
+def group_slack(text, what):
+    """Worst slack over the path groups of a slack_only report."""
+    slacks = []
+    for line in text.strip().splitlines():
+        if re.match(r"^(Group\s+Slack|-+)$", line.strip()):
+            continue
+        match = re.match(r"^\S+\s+(-?\d+\.\d+)$", line.strip())
+        if not match:
+            fail(f"{what} line does not parse: {line!r}")
+        slacks.append(float(match.group(1)))
+    if not slacks:
+        fail(f"{what} reports no path")
+    return min(slacks)
+
+
+def pnr(work, top):
+    log = pathlib.Path(work) / "pnr_report.log"
+    if not log.is_file():
+        fail(f"{log} not found")
+    text = log.read_text()
+    routing = section(text, "routing")
+    slacks = {(check, corner): group_slack(section(text, f"{check} {corner}"), f"{check} slack at {corner}")
+              for corner in CORNERS for check in ("setup", "hold")}
+    section(text, "worst paths")
+    section(text, "end")
+    nets = int(number(routing, r"^nets (\d+)$", "net count"))
+    unrouted = int(number(routing, r"^unrouted (\d+)$", "unrouted net count"))
+
+    logs = sorted(pathlib.Path(work).glob(f"logs/asap7/{top}/*/*.json"))
     if not logs:
         fail(f"no metrics under {work}/logs")
     metrics = {}
@@ -130,40 +202,36 @@ def pnr(work):
     if missing:
         fail("metrics missing: " + ", ".join(missing))
 
-    # Per-corner figures appear when the flow reports them. Every one counts.
-    slacks = {name: metric(metrics, name) for name in metrics
-              if re.match(r"finish__timing__(setup|hold)__ws", name)}
     for name, description in REQUIRED.items():
-        print(f"{description}: {metrics[name]}")
-    for name, value in sorted(slacks.items()):
-        print(f"  {name} {value}")
+        print(f"{description}: {metric(metrics, name):.0f}")
+    print(f"nets {nets}, unrouted {unrouted}")
+    for (check, corner), slack in slacks.items():
+        print(f"worst {check} slack at {corner}: {slack:.1f} ps")
 
     errors = []
-    if any(value < 0 for value in slacks.values()):
+    if unrouted:
+        errors.append(f"{unrouted} unrouted nets")
+    if any(slack < 0 for slack in slacks.values()):
         errors.append("negative setup or hold slack")
     if metric(metrics, "detailedroute__route__drc_errors") != 0:
         errors.append("router DRC violations")
     if metric(metrics, "detailedroute__antenna__violating__nets") != 0:
         errors.append("antenna violations")
-    unrouted = {name: metrics[name] for name in metrics
-                if re.search(r"unrouted|open", name) and metric(metrics, name) != 0}
-    if unrouted:
-        errors.append(f"unrouted nets {unrouted}")
     if errors:
         fail(", ".join(errors))
-    print("PASS pnr")
+    print(f"PASS pnr {top}")
 
 
 def main():
     arguments = sys.argv[1:]
     no_macros = "--no-macros" in arguments
     arguments = [argument for argument in arguments if argument != "--no-macros"]
-    if len(arguments) != 2 or arguments[0] not in ("synth", "pnr") or (no_macros and arguments[0] != "synth"):
-        sys.exit("usage: report.py synth STA_LOG [--no-macros] | report.py pnr WORK_HOME")
-    if arguments[0] == "synth":
+    if arguments[:1] == ["synth"] and len(arguments) == 2:
         synth(arguments[1], macros_expected=not no_macros)
+    elif arguments[:1] == ["pnr"] and len(arguments) == 3 and not no_macros:
+        pnr(arguments[1], arguments[2])
     else:
-        pnr(arguments[1])
+        sys.exit("usage: report.py synth STA_LOG [--no-macros] | report.py pnr WORK_HOME TOP")
 
 
 if __name__ == "__main__":
