@@ -46,7 +46,7 @@ depth = $(word 2,$(subst _, ,$(1)))
 VERILATOR_LINT := verilator --lint-only -Wall --language 1364-2005 -Wno-UNUSEDPARAM
 SLANG_LINT := slang --std 1364-2005 -Werror --quiet
 
-.PHONY: all lint elab test coverage formal mutants mutants-ci model synth pnr clean FORCE
+.PHONY: all lint elab test coverage formal mutants mutants-ci model synth pnr gate clean FORCE
 all: lint elab test
 
 # FILE LISTS
@@ -307,17 +307,23 @@ coverage: $(COV_RESULTS)
 	exit $$status
 
 # SYNTHESIS AND LAYOUT
-# make synth times the full size as two runs, one pseudo-channel (rsd_pc) and the AXI slave (rsd_axi),
-# because reading the whole design through slang needs more memory than the machine leaves beside other
-# work. SYNTH_TOPS=rsd_hbmc times the whole block in one run. make pnr lays out 16 banks and depth 8.
-# The flow runs its steps one at a time and spreads each over NUM_CORES.
-SYNTH_TOPS ?= rsd_pc rsd_axi
+# make synth times the full size as one run per top: a pseudo-channel (rsd_pc), the AXI slave, the
+# initialization sequencer and the registers, because reading the whole design through slang needs more
+# memory than the machine leaves beside other work. SYNTH_TOPS=rsd_hbmc times the whole block in one
+# run. Each run prints cells and area per top-level instance, and its worst paths.
+# make pnr lays out each of PNR_TOPS at 16 banks and depth 8 from the same config and SDC, because the
+# whole block is past 40,000 cells at that size. The flow runs its steps one at a time and spreads each
+# over NUM_CORES.
+SYNTH_TOPS ?= rsd_pc rsd_axi rsd_init rsd_csr
+PNR_TOPS ?= rsd_pc rsd_init rsd_csr rsd_axi
+PNR_SIZE := 16_8
 # Tops that hold the data buffers or the AXI queues, whose RAMs must map onto the macros
 MACRO_TOPS := rsd_hbmc rsd_pc rsd_axi rsd_rq
 ORFS = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   WORK_HOME=$(CURDIR)/$(BUILD)/syn/$(1) FLOW_VARIANT=$(1) NUM_CORES=$(JOBS) RSD_TOP=$(3) \
   RSD_NUM_BANKS=$(call banks,$(2)) RSD_QUEUE_DEPTH=$(call depth,$(2))
 
+.PHONY: gate-smoke gate-reset
 synth: $(RTL_LIST)
 	@$(MAKE) -j1 $(addprefix synth-,$(SYNTH_TOPS))
 
@@ -330,10 +336,81 @@ synth-%: $(RTL_LIST) FORCE
 	@echo "synthesis of $* at 48 banks, depth 32"
 	@python3 syn/report.py synth $(BUILD)/syn/full_$*/sta.log $(if $(filter $*,$(MACRO_TOPS)),,--no-macros)
 
+# Every top is laid out even when an earlier one fails, and the target fails if any did.
 pnr: $(RTL_LIST)
+	@status=0; for top in $(PNR_TOPS); do $(MAKE) -j1 pnr-$$top || status=1; done; exit $$status
+
+pnr-%: $(RTL_LIST) FORCE
 	@test -n "$(FLOW_HOME)" || { echo "ERROR: FLOW_HOME is not set" >&2; exit 1; }
-	@$(call ORFS,pnr,16_8,rsd_hbmc) finish
-	@python3 syn/report.py pnr $(BUILD)/syn/pnr
+	@$(call ORFS,pnr_$*,$(PNR_SIZE),$*) finish
+	@rm -f $(BUILD)/syn/pnr_$*/pnr_report.log
+	@$(call ORFS,pnr_$*,$(PNR_SIZE),$*) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl \
+	  RUN_LOG_NAME_STEM=pnr_report > $(BUILD)/syn/pnr_$*/pnr_report.log 2>&1
+	@echo "layout of $* at $(call banks,$(PNR_SIZE)) banks, depth $(call depth,$(PNR_SIZE))"
+	@python3 syn/report.py pnr $(BUILD)/syn/pnr_$* $*
+
+# GATE-LEVEL CHECKS
+# The whole block is synthesized at the layout size. Its netlist runs the smoke test of the top-level
+# testbench in Verilator, and comes out of reset from X in Icarus with every control output known. Both
+# use the platform's standard-cell models and the macro models of dv/models, and run outside CI.
+GATE := $(BUILD)/gate
+GATE_SYNTH := $(BUILD)/syn/gate/results/asap7/rsd_hbmc/gate/1_2_yosys.v
+GATE_DEFINES := +define+RSD_GATE_NUM_BANKS=$(call banks,$(PNR_SIZE)) +define+RSD_GATE_QUEUE_DEPTH=$(call depth,$(PNR_SIZE))
+CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+GATE_SMOKE_CYCLES := 20000
+
+gate: gate-reset gate-smoke
+
+$(GATE_SYNTH): $(RTL_LIST) $(RTL_FILES) syn/config.mk
+	@test -n "$(FLOW_HOME)" || { echo "ERROR: FLOW_HOME is not set" >&2; exit 1; }
+	@$(call ORFS,gate,$(PNR_SIZE),rsd_hbmc) synth
+
+# The netlist top is renamed so that dv/gate/rsd_hbmc_gate.v can stand in for rsd_hbmc with its parameters.
+$(GATE)/rsd_hbmc_netlist.v: $(GATE_SYNTH)
+	@mkdir -p $(@D)
+	@sed -e 's/^module rsd_hbmc(/module rsd_hbmc_netlist(/' $< > $@
+	@grep -q '^module rsd_hbmc_netlist(' $@ || { echo "ERROR: no rsd_hbmc module in $<" >&2; exit 1; }
+
+$(GATE)/cell_models.f:
+	@mkdir -p $(@D)
+	@test $(words $(CELL_MODELS)) -eq 5 \
+	  || { echo "ERROR: expected the five ASAP7 RVT cell models, found: $(CELL_MODELS)" >&2; exit 1; }
+	@printf '%s\n' $(CELL_MODELS) > $@
+
+# The bound checkers are left out, because the modules they bind to do not exist in the netlist. The slot
+# monitor file is read for the package that the tests call, and its bind finds no rsd_pc to attach to.
+$(GATE)/tb/Vtb_top: $(GATE)/rsd_hbmc_netlist.v $(GATE)/cell_models.f dv/gate/rsd_hbmc_gate.v $(TB_LIST) $(SOURCES)
+	@mkdir -p $(@D)
+	@echo "building gate-level testbench $(PNR_SIZE)"
+	@verilator --cc --exe --main --timing --assert -Wno-fatal --top-module tb_top $(VERILATOR_FLAGS) \
+	  -Irtl/include --timescale 1ps/1ps -f $(GATE)/cell_models.f $(MACRO_MODELS) \
+	  $(GATE)/rsd_hbmc_netlist.v dv/gate/rsd_hbmc_gate.v dv/bind/rsd_slot_monitor.sv -f $(TB_LIST) $(CMODEL_FILES) \
+	  +define+RSD_NUM_BANKS=$(call banks,$(PNR_SIZE)) +define+RSD_QUEUE_DEPTH=$(call depth,$(PNR_SIZE)) \
+	  $(GATE_DEFINES) --Mdir $(@D) > $(@D)/build.log 2>&1 \
+	  || { tail -60 $(@D)/build.log; echo "ERROR: gate-level testbench failed to build" >&2; exit 1; }
+	+@$(MAKE) -C $(@D) -f Vtb_top.mk $(if $(VERILATOR_JOBS),-j$(VERILATOR_JOBS)) $(TB_BUILD_FLAGS) \
+	  >> $(@D)/build.log 2>&1 \
+	  || { tail -60 $(@D)/build.log; echo "ERROR: gate-level testbench failed to build" >&2; exit 1; }
+
+gate-smoke: $(GATE)/tb/Vtb_top
+	@rc=0; timeout $(TEST_TIMEOUT) $< +TEST=smoke +SEED=1 +WATCHDOG=$(GATE_SMOKE_CYCLES) \
+	  > $(GATE)/smoke.log 2>&1 || rc=$$?; \
+	if [ $$rc -eq 0 ] && grep -qE 'TEST PASSED smoke([[:space:]]|$$)' $(GATE)/smoke.log; then \
+	  echo "PASS gate-level smoke $(PNR_SIZE)"; \
+	else tail -20 $(GATE)/smoke.log; echo "FAIL gate-level smoke $(PNR_SIZE), see $(GATE)/smoke.log"; exit 1; fi
+
+$(GATE)/reset_x.vvp: $(GATE)/rsd_hbmc_netlist.v $(GATE)/cell_models.f dv/gate/rsd_hbmc_gate.v dv/gate/tb_reset_x.v
+	@echo "building reset-from-X bench $(PNR_SIZE)"
+	@iverilog -g2012 -o $@ -s tb_reset_x -I rtl/include $(subst +define+,-D,$(GATE_DEFINES)) \
+	  -f $(GATE)/cell_models.f $(MACRO_MODELS) $(GATE)/rsd_hbmc_netlist.v dv/gate/rsd_hbmc_gate.v \
+	  dv/gate/tb_reset_x.v > $(GATE)/reset_x_build.log 2>&1 \
+	  || { grep -v 'sorry: ifnone' $(GATE)/reset_x_build.log | tail -40; exit 1; }
+
+gate-reset: $(GATE)/reset_x.vvp
+	@rc=0; timeout $(TEST_TIMEOUT) vvp -n $< > $(GATE)/reset_x.log 2>&1 || rc=$$?; \
+	if [ $$rc -eq 0 ] && grep -q '^RESET X PASSED' $(GATE)/reset_x.log && ! grep -q '^FAIL' $(GATE)/reset_x.log; then \
+	  echo "PASS gate-level reset from X $(PNR_SIZE)"; \
+	else tail -25 $(GATE)/reset_x.log; echo "FAIL gate-level reset from X $(PNR_SIZE), see $(GATE)/reset_x.log"; exit 1; fi
 
 clean:
 	rm -rf $(BUILD)

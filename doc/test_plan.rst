@@ -208,3 +208,22 @@ Cover point                     Module       Hit when
 ``controller_update``           rsd_init     The PHY acknowledges a controller update request
 ``apb_error``                   rsd_csr      An APB access ends with PSLVERR
 =============================== ============ =============================================================
+
+Gate-level checks
+-----------------
+
+make gate runs two checks on the whole block, synthesized at the layout size of 16 banks and depth 8, outside
+CI. Both read the ASAP7 RVT standard-cell models of the flow's platform folder and the fakeregfile models of
+dv/models. The netlist top is renamed, and dv/gate/rsd_hbmc_gate.v stands in for rsd_hbmc with the same
+parameters, so the testbench instantiates it unchanged. A testbench built for another size stops at time 0.
+
+============ ========== ================================================================================
+Target       Simulator  Pass condition
+============ ========== ================================================================================
+gate-smoke   Verilator  The smoke test of the top-level testbench passes on the netlist (seed 1, 20,000
+                        clocks). The bound checkers are left out, because they bind to RTL modules.
+gate-reset   Icarus     Every flop starts unknown, rst_n is low from the first clock for 8 clocks with
+                        idle inputs, and from the second clock of reset to 200 clocks after it every
+                        valid, ready, command and slot-valid output, PSLVERR, irq and both update
+                        handshake outputs is 0 or 1
+============ ========== ================================================================================

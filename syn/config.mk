@@ -45,6 +45,7 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN
+export PRE_FLOORPLAN_TCL = $(RSD_ROOT)/syn/pre_floorplan.tcl
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 
