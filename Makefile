@@ -312,10 +312,12 @@ coverage: $(COV_RESULTS)
 # memory than the machine leaves beside other work. SYNTH_TOPS=rsd_hbmc times the whole block in one
 # run. Each run prints cells and area per top-level instance, and its worst paths.
 # make pnr lays out each of PNR_TOPS at 16 banks and depth 8 from the same config and SDC, because the
-# whole block is past 40,000 cells at that size. The flow runs its steps one at a time and spreads each
-# over NUM_CORES.
+# whole block is past 40,000 cells at that size (262,889). A pseudo-channel (86,000 cells) is laid out as
+# its five units, because a run of 60,000 cells already takes 18 GB. The flow runs its steps one at a time
+# and spreads each over NUM_CORES.
 SYNTH_TOPS ?= rsd_pc rsd_axi rsd_init rsd_csr
-PNR_TOPS ?= rsd_pc rsd_init rsd_csr rsd_axi
+PC_UNITS := rsd_rmw rsd_ref rsd_bank rsd_sched rsd_rq
+PNR_TOPS ?= $(PC_UNITS) rsd_init rsd_csr
 PNR_SIZE := 16_8
 # Tops that hold the data buffers or the AXI queues, whose RAMs must map onto the macros
 MACRO_TOPS := rsd_hbmc rsd_pc rsd_axi rsd_rq
@@ -339,6 +341,9 @@ synth-%: $(RTL_LIST) FORCE
 # Every top is laid out even when an earlier one fails, and the target fails if any did.
 pnr: $(RTL_LIST)
 	@status=0; for top in $(PNR_TOPS); do $(MAKE) -j1 pnr-$$top || status=1; done; exit $$status
+
+pnr-rsd_pc: $(RTL_LIST)
+	@status=0; for top in $(PC_UNITS); do $(MAKE) -j1 pnr-$$top || status=1; done; exit $$status
 
 pnr-%: $(RTL_LIST) FORCE
 	@test -n "$(FLOW_HOME)" || { echo "ERROR: FLOW_HOME is not set" >&2; exit 1; }
