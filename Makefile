@@ -313,8 +313,9 @@ coverage: $(COV_RESULTS)
 # run. Each run prints cells and area per top-level instance, and its worst paths.
 # make pnr lays out each of PNR_TOPS at 16 banks and depth 8 from the same config and SDC, because the
 # whole block is past 40,000 cells at that size (262,889). A pseudo-channel (86,000 cells) is laid out as
-# its five units, because a run of 60,000 cells already takes 18 GB. The flow runs its steps one at a time
-# and spreads each over NUM_CORES.
+# its five units, because a run of 60,000 cells already takes 18 GB. rsd_axi (75,654 cells) is past that
+# too, and its parts take their sizes from rsd_axi's own parameters, so it is not laid out yet. The flow
+# runs its steps one at a time and spreads each over NUM_CORES.
 SYNTH_TOPS ?= rsd_pc rsd_axi rsd_init rsd_csr
 PC_UNITS := rsd_rmw rsd_ref rsd_bank rsd_sched rsd_rq
 PNR_TOPS ?= $(PC_UNITS) rsd_init rsd_csr
