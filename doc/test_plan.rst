@@ -31,7 +31,8 @@ Dual-slot FR-FCFS scheduling    stream, mixed, random, case_slots_one_group, cas
 Write drain and turnaround      mixed, random, case_model_o3
 Age cap                         random, update_phy, update_ctrl, refresh_forced_hit, case_age_cap_starve,
                                 case_urgent_partial, case_update_back_to_back, and the age checker
-Read/write mode and watermarks  case_mode_no_urgency, case_mode_watermark_full_reads
+Read/write mode and watermarks  case_mode_no_urgency, case_mode_watermark_full_reads,
+                                case_mode_write_drain, case_mode_row_order
 Forwarding and merging          raw_order, o2, o3, case_model_o2, case_model_two_copies, case_model_o3
 Read-merge-write                partial, case_model_o1, case_model_rmw_order, case_rmw_reserve_chain,
                                 case_partial_vs_read

@@ -293,6 +293,7 @@ module rsd_case_runner #(
   int open_row[NUM_PC][64];
   longint unsigned rd_count[longint];
   longint unsigned wr_count[longint];
+  longint unsigned act_count[longint];  // keyed by row, column 0
   longint unsigned refpb_count[NUM_PC][64];
   longint unsigned refab_count[NUM_PC];
   int limits_pushed[$];  // read limit of each queued AR, in push order
@@ -306,7 +307,12 @@ module rsd_case_runner #(
         if (tb_top.phy_row_valid[pc]) begin
           automatic int bank = int'({tb_top.phy_row_sid[pc*2+:2], tb_top.phy_row_bg[pc*2+:2], tb_top.phy_row_ba[pc*2+:2]});
           case (int'(tb_top.phy_row_cmd[pc*3+:3]))
-            CMD_ACT: open_row[pc][bank] = int'(tb_top.phy_row_row[pc*ROW_BITS+:ROW_BITS]);
+            CMD_ACT: begin
+              automatic longint row_key;
+              open_row[pc][bank] = int'(tb_top.phy_row_row[pc*ROW_BITS+:ROW_BITS]);
+              row_key = column_key(pc, bank, open_row[pc][bank], 0);
+              act_count[row_key] = act_count.exists(row_key) ? act_count[row_key] + 1 : 1;
+            end
             CMD_REFPB: refpb_count[pc][bank]++;
             CMD_REFAB: refab_count[pc]++;
             default: ;
@@ -352,6 +358,7 @@ module rsd_case_runner #(
   function automatic void clear_counts();
     rd_count.delete();
     wr_count.delete();
+    act_count.delete();
     for (int pc = 0; pc < NUM_PC; pc++) begin
       refab_count[pc] = 0;
       for (int bank = 0; bank < 64; bank++) refpb_count[pc][bank] = 0;
@@ -365,6 +372,14 @@ module rsd_case_runner #(
     key = column_key(pc, bank, row, col);
     if (write) return wr_count.exists(key) ? wr_count[key] : 0;
     return rd_count.exists(key) ? rd_count[key] : 0;
+  endfunction
+
+  function automatic longint unsigned acts_of(input logic [31:0] address);
+    int pc, bank, row, col;
+    longint key;
+    decode(address, pc, bank, row, col);
+    key = column_key(pc, bank, row, 0);
+    return act_count.exists(key) ? act_count[key] : 0;
   endfunction
 
   // ERRORS
@@ -389,7 +404,7 @@ module rsd_case_runner #(
       "apb_at_least": return args == 2;
       "expect_refreshes": return args == 2;
       "expect_debt": return args == 3;
-      "within", "phy_update_train": return args == 3;
+      "within", "phy_update_train", "act_order": return args == 3;
       "wait_columns": return args == 4;
       "ar", "expect_columns": return args == 5;
       "addr", "aw": return args == 7;
@@ -782,6 +797,27 @@ module rsd_case_runner #(
         if (count_of(write, 32'(b)) == count_before)
           case_error($sformatf("no %s to the column of %08x within %0d clocks", words[2], b, a));
         else note("case", $sformatf("%s %s to the column of %08x after %0d clocks", where(), words[2], b, waited));
+      end
+      // The next ACT of the row of the first address comes before the next ACT
+      // of the row of the second, and within the limit.
+      "act_order": begin
+        longint waited = 0;
+        longint unsigned first_before, second_before;
+        a = value_of(words[1], index);
+        b = value_of(words[2], index);
+        c = value_of(words[3], index);
+        first_before = acts_of(32'(a));
+        second_before = acts_of(32'(b));
+        while (acts_of(32'(a)) == first_before && acts_of(32'(b)) == second_before && waited < c) begin
+          @(posedge tb_top.clk);
+          waited++;
+        end
+        if (acts_of(32'(b)) != second_before)
+          case_error($sformatf("ACT to the row of %08x went out after %0d clocks, before the ACT to the row of %08x",
+                               b, waited, a));
+        else if (acts_of(32'(a)) == first_before)
+          case_error($sformatf("no ACT to the row of %08x within %0d clocks", a, c));
+        else note("case", $sformatf("%s ACT to the row of %08x first, after %0d clocks", where(), a, waited));
       end
       "expect_refreshes": begin
         int pc, bank, row, col;
