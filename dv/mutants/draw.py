@@ -145,6 +145,15 @@ def random_source(seed, path):
             stream.write(hashlib.sha256(f"{seed}:{block}".encode()).digest())
 
 
+def find_line(lines, row):
+    """Return the index of the row's line, which may have moved, or None when it is gone."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    return min(matches, key=lambda number: abs(number - index)) if matches else None
+
+
 def read_table(path):
     if not path.exists():
         return []
@@ -185,7 +194,14 @@ def main():
 
     table = pathlib.Path(args.table)
     rows = read_table(table)
-    taken = {(row["file"], row["line"]) for row in rows}
+    # A row's line may have moved since it was drawn, so it is taken where its
+    # text now stands.
+    taken = set()
+    for row in rows:
+        path = pathlib.Path(row["file"])
+        index = find_line(path.read_text().splitlines(), row) if path.exists() else None
+        if index is not None:
+            taken.add((row["file"], str(index + 1)))
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
 
     candidates = []

@@ -14,7 +14,7 @@ import time
 
 sys.dont_write_bytecode = True
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
-from draw import read_table  # noqa: E402
+from draw import find_line, read_table  # noqa: E402
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 COPIED = ["Makefile", "rtl", "dv", "sw"]
@@ -30,15 +30,6 @@ def copy_repository(source, target):
             shutil.copytree(source / name, target / name)
         elif (source / name).exists():
             shutil.copy2(source / name, target / name)
-
-
-def find_line(lines, row):
-    """Return the index of the row's line, which may have moved, or None when it is gone."""
-    index = int(row["line"]) - 1
-    if index < len(lines) and lines[index].strip() == row["old"]:
-        return index
-    matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-    return min(matches, key=lambda number: abs(number - index)) if matches else None
 
 
 def apply(copy, row):
