@@ -144,7 +144,9 @@ def parallel_runs(jobs, gigabytes_per_job):
         for line in stream:
             if line.startswith("MemAvailable:"):
                 available = int(line.split()[1]) / 1024 / 1024
-    by_cores = (os.cpu_count() or 1) // jobs
+    # The affinity mask, unlike os.cpu_count(), follows taskset and the CPU
+    # set of a container.
+    by_cores = len(os.sched_getaffinity(0)) // jobs
     by_memory = int(available // (jobs * gigabytes_per_job))
     return max(1, min(by_cores, by_memory))
 
