@@ -37,8 +37,9 @@ Forwarding and merging          raw_order, o2, o3, case_model_o2, case_model_two
 Read-merge-write                partial, case_model_o1, case_model_rmw_order, case_rmw_reserve_chain,
                                 case_partial_vs_read
 Stale scheduler candidates      case_model_stale
-Refresh and temperature rate    refresh_hot, refresh_step, refresh_forced_hit, case_refresh_hit_stream
-Self-refresh                    self_refresh, sr_rules, sr_race, reset_sr
+Refresh and temperature rate    refresh_hot, refresh_step, refresh_forced_hit, case_refresh_hit_stream,
+                                case_refresh_open_banks
+Self-refresh                    self_refresh, sr_rules, sr_race, reset_sr, case_sr_entry_sweep
 Initialization table            init_default, init_table, init_skew
 PHY and controller updates      update_phy, update_ctrl, case_update_back_to_back
 Registers and counters          registers, counters
@@ -194,10 +195,12 @@ proof, and the age checker checks the bound in every top-level test.
 Coverage
 --------
 
-make coverage builds one model per configuration of the lists with Verilator line and branch counters and the
-cover points, runs every line of the three lists, and merges the data of the runs that pass. A run that fails
-is listed and fails the target, and a test marked known in its list is left out of the merge while it fails.
-dv/coverage/report.py then reads the merged data and fails the target when any of these holds:
+The testbench models of make test carry Verilator line and branch counters and the cover points, so every
+test run leaves a coverage data file and no model is built twice. make coverage merges the data of the runs of
+all four lists that pass, and runs make test first where a run is missing or older than its model or case
+file. A run that fails is listed and fails the target, and a test marked known in its list is left out of the
+merge while it fails. dv/coverage/report.py then reads the merged data and fails the target when any of these
+holds:
 
 - line coverage of rtl/ is below 90%,
 - branch coverage of rtl/ is below 90%,
@@ -214,11 +217,23 @@ example ``rtl/rsd_csr.v 140-142 reserved offsets cannot be reached with a 12-bit
 a reason, or one that matches no measured line, fails the target. An excluded range takes its lines out of the
 line count and every branch arm whose statements all lie in it out of the branch count.
 
+make coverage measured 99.8% of lines (1,937 of 1,940) and 99.4% of branch arms (805 of 810) over the 90
+passing runs, with every cover point hit. These arms are not taken:
+
+- rsd_ref flags a debt past -8 or +8 (the debt error and the two clipped levels). Only a refresh failure can
+  reach it, and the device model fails such a run.
+- rsd_init stops counting a PHY update hold at its maximum, which needs a PHY that holds an update for far
+  longer than the time that already raises the update error.
+- rsd_bank raises the write-to-ACT limit to the reopen time only when the programmed write-to-PRE time and tRP
+  add up to no more than that, and no top-level test programs such a set.
+
 Cover points
 ------------
 
-The cover points are cover properties in dv/bind/rsd_cover.sv. They are bound to the RTL modules and read only
-their ports, so internal renames leave them intact. Each is counted over both pseudo-channels.
+The cover points are cover properties in dv/bind/rsd_cover.sv. They are bound to the RTL modules and read
+their ports, so internal renames leave them intact, except for the mode switch points, which read the switch
+terms inside rsd_sched because the cause of a switch is not visible at its ports. Each point is counted over
+both pseudo-channels.
 
 =============================== ============ =============================================================
 Cover point                     Module       Hit when
@@ -227,6 +242,7 @@ Cover point                     Module       Hit when
 ``dual_slot_write``             rsd_sched    Both column slots carry a WR in one clock
 ``group_consecutive_clocks``    rsd_sched    A bank group takes a column in two consecutive clocks
 ``one_group_contention``        rsd_sched    Two or more issuable row-hit read columns, all in one bank group
+``one_group_both_slots``        rsd_sched    Both column slots issue while the row hits sit in one bank group
 ``turnaround_read_to_write``    rsd_sched    A WR follows a RD as the next column command
 ``turnaround_write_to_read``    rsd_sched    A RD follows a WR as the next column command
 ``write_drain_start``           rsd_sched    The scheduler enters write mode
@@ -235,10 +251,19 @@ Cover point                     Module       Hit when
 ``urgent_read``                 rsd_sched    A read entry has turned urgent
 ``urgent_write``                rsd_sched    A write entry has turned urgent
 ``mode_register_write``         rsd_sched    An MRS goes out on the row slot
+``mode_write_urgent``           rsd_sched    Write mode is entered for an urgent write
+``mode_write_alternate``        rsd_sched    Write mode is entered after the dwell with urgent entries both ways
+``mode_write_watermark``        rsd_sched    Write mode is entered at the high watermark with reads waiting
+``mode_write_no_reads``         rsd_sched    Write mode is entered because no read can issue
+``mode_read_urgent``            rsd_sched    Read mode is entered for an urgent read
+``mode_read_alternate``         rsd_sched    Read mode is entered after the dwell with urgent entries both ways
+``mode_read_watermark``         rsd_sched    Read mode is entered at the low watermark with writes waiting
+``mode_read_no_writes``         rsd_sched    Read mode is entered because no write can issue
 ``forward_copy``                rsd_rq       A read is set to copy its column from a write entry
 ``write_merge``                 rsd_rq       A write chunk merges into a queued write entry
 ``held_column_position``        rsd_rq       A column position is held free for a starved copy
 ``reset_full_queue``            rsd_rq       Reset arrives after a queue had no free entry for 16 clocks
+``partial_write_on_read``       rsd_rq       A partial write chunk arrives for a column a queued read has not read
 ``rmw_start``                   rsd_rmw      A read-merge-write read is allocated
 ``rmw_waits_for_entry``         rsd_rmw      A partial write waits for a read entry
 ``rmw_merge_copy``              rsd_rmw      Read data is merged into its write entry
@@ -250,14 +275,22 @@ Cover point                     Module       Hit when
 ``refpb_forced``                rsd_ref      A REFpb at the forced debt level
 ``refab_fallback``              rsd_ref      A REFab from the all-bank fallback or self-refresh entry
 ``forced_precharge``            rsd_ref      A PRE that closes a bank for a forced refresh
+``forced_refresh_busy_bank``    rsd_ref      A forced REFpb goes to a bank that queued requests wait for
 ``rate_1x``                     rsd_ref      Refresh runs at the 1x rate
 ``rate_2x``                     rsd_ref      Refresh runs at the 2x rate
 ``rate_4x``                     rsd_ref      Refresh runs at the 4x rate
 ``rate_falls``                  rsd_ref      The rate steps down after the sensor cools
 ``self_refresh_entry``          rsd_ref      The pseudo-channel enters self-refresh
 ``self_refresh_exit``           rsd_ref      The pseudo-channel leaves self-refresh
+``refresh_pre``                 rsd_ref      rsd_ref issues a PRE
+``refresh_prea``                rsd_ref      rsd_ref issues a PREA
+``refresh_sre``                 rsd_ref      rsd_ref issues an SRE
+``refresh_srx``                 rsd_ref      rsd_ref issues an SRX
 ``init_complete``               rsd_init     READY is set at the end of the table
 ``phy_update``                  rsd_init     phy_update_ack answers a PHY update request
 ``controller_update``           rsd_init     The PHY acknowledges a controller update request
+``init_table_prea``             rsd_init     A PREA entry of the init table is issued
+``init_table_refab``            rsd_init     A REFab entry of the init table is issued
+``init_table_mrs``              rsd_init     An MRS entry of the init table is issued
 ``apb_error``                   rsd_csr      An APB access ends with PSLVERR
 =============================== ============ =============================================================
