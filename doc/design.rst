@@ -43,14 +43,32 @@ rsd_bank and rsd_rq take them in the same clock.
 - rsd_bank updates its timers from the port commands. Its bk_*_ok flags say whether a command issued in the
   next clock breaks a timing, counting every command on the port up to and including this clock. The flags
   never see the commands of the clock they are used for, so stage 3 of the scheduler applies the same-clock
-  rules itself (one direction, different bank groups and column positions, no column to the bank of the row
-  command, no column beside PREA, REFab, MRS, SRE or SRX).
+  rules itself. The two column slots keep to one direction, different bank groups and different column
+  positions. ACT, REFpb, REFab, MRS, SRE and SRX need their banks closed and a column needs its bank open, so
+  the flags of one clock never allow both. A PRE or PREA that meets a column of its clock is cancelled and
+  waits. A forced one never meets a column, because the forced hold keeps the columns off its banks.
 - rsd_rq clears the pending bit of a granted column in the clock it is on the port, and stage 1 of the
   scheduler registers it one clock later. A candidate can therefore be two clocks stale, and stage 3 skips any
   candidate that matches the grants of the two previous clocks.
 - A row-hit bit can be three clocks stale. rsd_bank keeps a closed bank precharging for at least six slots,
   whatever tRP holds, so a bank cannot close and reopen in that time, and a bank that rsd_bank reports open
   for a column command holds the row that the hit bit saw.
+
+Stage 3
+-------
+
+Stage 3 has the least time of the three stages, because the bank flags and the refresh request reach it late
+in the clock. The column choice therefore does not wait for the row slot. The row slot is chosen beside it,
+and a PRE or PREA that meets a granted column is cancelled at the end.
+
+- Slot 0 takes, in each bank group, the first candidate that passes the recheck, else the second. Urgent
+  groups go first, then the group that slot 0 served last clock, then round robin.
+- Slot 1 is chosen five times in parallel, once for each outcome of slot 0 (one of the four bank groups, or
+  none), and the outcome of slot 0 selects one result. Each copy leaves out the bank group and the column
+  position that slot 0 would take.
+- The auto-precharge hint and the stream flags are worked out per candidate before the choice and selected
+  with the grant. The bank arrays of the stream flags are written one clock after the grant, and a compare
+  with the banks on the port stands in for that clock.
 
 Row close
 ---------
@@ -60,6 +78,28 @@ no other queued entry hits the row. A row that has served two entries at once is
 and stays open until its last chunk. A bank whose last row was streamed to its last chunk keeps its next row
 open from the first chunk as well, because a stream often finds one chunk of a row alone in the queue. A PRE to
 the bank drops that hint, so random traffic soon returns to auto-precharge.
+
+Row commands
+------------
+
+Stage 1 marks an entry as a row candidate when it needs an ACT or a PRE. For an ACT it only asks that the
+entry's own bank is closed and past its own timers (bk_idle from rsd_bank). The channel limits (tRRDS,
+tRRDL, tFAW and tRREFD) are left to the recheck in stage 3. They open and close from one clock to the next,
+and a filter in stage 1 would keep every ACT candidate two clocks behind the end of each window.
+
+Stage 2 offers one row candidate per bank group, the oldest entry of that group that needs a row command
+(urgent entries sort first in the age matrix). It is taken from the current mode unless only the other
+direction has one in that group, or the other one alone is urgent. Stage 3 takes the first legal candidate,
+an urgent one first, and the order of the four groups rotates every clock. An ACT issued in the last two
+clocks still shows as a stale candidate and tRRDL holds its group, so candidates from the other groups keep
+the row slot busy. This also spreads the rows opened ahead of the columns over the bank groups, which the
+two column slots need.
+
+A row that only the other direction still hits does not hold off a miss of the current mode. In read mode a
+read may close a row that only queued writes hit, and in write mode a write may close a row that only reads
+hit. The other direction opens no row in a bank where entries of the current mode wait, so the two
+directions cannot take turns reopening one bank. Without this, a read to a bank whose open row was kept for
+queued writes waited for the next write drain, and every later read of its AXI ID waited behind it.
 
 Queues
 ------
@@ -80,10 +120,13 @@ in the clock the command is on the port. A bank at the forced debt level is held
 queue entries from the scheduler, so no row opens for them until the refresh has gone out. In the all-bank
 fallback and during self-refresh entry every bank is held.
 
-The REFpb pick takes two stages, because a 48-way maximum of 5-bit debts does not fit in one 2.5 ns clock.
-The first stage registers each bank's debt as a level from 0 to 16, whether the bank is a candidate, and one
-bit per level that holds a candidate. The second finds the highest such level and the lowest candidate bank at
-it, each with a binary tree, and registers the request.
+The REFpb pick takes three stages, because a 48-way maximum of 5-bit keys does not fit in one 2.5 ns clock.
+The first stage registers each bank's key, whether the bank is a candidate, and one bit per key that holds a
+candidate. The key is the debt as a level from 0 to 16, lifted by five for a forced bank and for an owed bank
+with no pending column, so 22 keys rank the three classes of the specification. The second stage finds the
+highest key with a candidate and registers the candidates at it, and the third finds the lowest of them. Each
+search is a binary tree. The busy vector comes from the queue outputs through one register in rsd_ref, which is
+the same vector the pull-in and self-refresh logic use.
 
 rsd_axi flags any read or write that is between its handshake and its response. The SRE request is masked in
 every clock that sees that flag, a pending column of the PC or an owed bank, so no request handshaked two
@@ -91,6 +134,13 @@ clocks before an SRE is still open at it.
 
 Initialization and updates
 --------------------------
+
+rsd_csr_age derives the service time S for the urgency threshold. Five register stages turn the timing
+registers into the terms of the specification with adds, maxima and one constant multiply by QUEUE_DEPTH. A
+search then tries one tick count per clock, adding F to the trial and I to the limit, and keeps the first
+trial below its limit, so no divider is needed. A timing write restarts the pipeline and the search, and the
+threshold is zero until the search ends. The timing registers change only before INIT_START, so the search
+never runs under traffic.
 
 rsd_init holds every pseudo-channel stopped until the table has run, then sets READY. Refresh requests pass the
 stop, except while the PHY owns the channel during an update, when nothing is issued.

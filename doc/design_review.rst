@@ -150,9 +150,11 @@ Budgets
        oldest-ready tree in one clock, about 3.2 ns against 2.5 ns.
      - medium
      - Grants are registered. Stage 2 offers two candidates per bank group, and stage 3 skips one that
-       matches a recent grant.
-     - make synth-rsd_sched at 48 banks and depth 32: the five worst paths (-696 ps) run from the refresh
-       request input, not through the grant feedback. The scheduler does not meet 400 MHz yet (README)
+       matches a recent grant. Stage 3 chooses the columns without waiting for the row slot and chooses
+       slot 1 for every outcome of slot 0 in parallel.
+     - make synth-rsd_sched at 48 banks and depth 32 meets 400 MHz at the slow corner (+222 ps). The worst
+       path runs from the refresh request input through the row slot to its acks. The run predates the
+       write batch of the mode logic, which has not been timed
    * - B5
      - At depth 8 each column-group RAM holds 2,048 bits and would stay as flops, 32,768 of them in all,
        and the reduced-size layout would carry none of the macros of the full design.
@@ -269,3 +271,20 @@ Each was fixed in the RTL and the specification and has its own test.
      - low
      - The wait is exactly N clocks, and the specification gives the spacing at the PHY port to the clock.
      - the exact timing checks of the control unit bench, init_table and init_default (top level)
+   * - D8
+     - S was a constant worked out for the default timing set. A slower programmed set, the read/write
+       dwell when both directions hold urgent entries, and an UPDATE_INTERVAL between 1 and S could each
+       let a request pass the cap with no error but AGE_CAP to show for it.
+     - high
+     - The specification derives S from the timing registers, QUEUE_DEPTH and the 32-clock window of the
+       dwell, and rsd_csr computes it with adds, maxima and a one-tick-a-clock search. Settings that leave
+       no bound set the AGE_BOUND error bit from INIT_START on.
+     - service of the control unit bench, the age checker's own S in every top-level test, registers
+       (top level)
+   * - D9
+     - An owed REFpb went to a closed bank while requests for it were queued, which stalled a streamed
+       bank for tRFCpb although an idle bank also owed refresh.
+     - medium
+     - Below the forced level an idle owed bank goes ahead of a busy one. A forced bank still goes
+       regardless.
+     - busy_pref and priority of the rsd_ref unit bench, refresh_forced_hit (top level)

@@ -32,9 +32,12 @@ rtl/rsd_sched_oldest.v
 rtl/rsd_sched_state.v
 rtl/rsd_sched_pick.v
 rtl/rsd_sched_row.v
+rtl/rsd_sched_group.v
+rtl/rsd_sched_col.v
 rtl/rsd_sched.v
 rtl/rsd_ref.v
 rtl/rsd_init.v
+rtl/rsd_csr_age.v
 rtl/rsd_csr.v
 rtl/rsd_pc.v
 rtl/rsd_hbmc.v
