@@ -38,7 +38,7 @@ Read-merge-write                partial, case_model_o1, case_model_rmw_order, ca
                                 case_partial_vs_read
 Stale scheduler candidates      case_model_stale
 Refresh and temperature rate    refresh_hot, refresh_step, refresh_forced_hit, case_refresh_hit_stream,
-                                case_refresh_open_banks
+                                case_refresh_forced_pre, case_refresh_open_banks
 Self-refresh                    self_refresh, sr_rules, sr_race, reset_sr, case_sr_entry_sweep
 Initialization table            init_default, init_table, init_skew
 PHY and controller updates      update_phy, update_ctrl, case_update_back_to_back

@@ -66,6 +66,21 @@ def run(command, cwd, log, timeout):
             return None
 
 
+def run_build(copy, test, log, timeout, jobs):
+    """Build the model of a test and return True when make succeeds."""
+    words = test.split()
+    make = ["make", f"JOBS={jobs}"]
+    if words[0] == "unit" and len(words) >= 2:
+        command = make + ["-C", f"dv/unit/{words[1]}"] + words[2:] + ["build"]
+    elif words[0] == "sim" and len(words) >= 3:
+        command = make + ["-C", f"dv/unit/{words[1]}", str(copy / "build" / f"unit_{words[1]}" / words[2])]
+    elif words[0] == "top" and len(words) == 6:
+        command = make + [f"build/tb_{words[2]}_{words[3]}/Vtb_top"]
+    else:
+        return False
+    return run(command, copy, log, timeout) == 0
+
+
 def run_test(copy, test, log, timeout, jobs):
     """Return 'pass', 'fail', 'build error' or 'time-out' for the test on a copy.
 
@@ -75,15 +90,14 @@ def run_test(copy, test, log, timeout, jobs):
     make = ["make", f"JOBS={jobs}"]
     if words[0] == "unit" and len(words) >= 2 and all("=" in word for word in words[2:]):
         # Make variables after the bench name pick one test or a small group.
-        bench = ["-C", f"dv/unit/{words[1]}"] + words[2:]
-        if run(make + bench + ["build"], copy, log, timeout[0]) != 0:
+        if not run_build(copy, test, log, timeout[0], jobs):
             return "build error"
-        code = run(make + bench + ["run"], copy, log, timeout[1])
+        code = run(make + ["-C", f"dv/unit/{words[1]}"] + words[2:] + ["run"], copy, log, timeout[1])
         return "time-out" if code is None else ("pass" if code == 0 else "fail")
     if words[0] == "sim" and len(words) >= 3 and all(word.startswith("+") for word in words[3:]):
         # One binary of a unit bench, run with the plusargs that pick one test.
         binary = copy / "build" / f"unit_{words[1]}" / words[2]
-        if run(make + ["-C", f"dv/unit/{words[1]}", str(binary)], copy, log, timeout[0]) != 0:
+        if not run_build(copy, test, log, timeout[0], jobs):
             return "build error"
         sim_log = copy / "build" / (re.sub(r"\W+", "_", test) + ".log")
         code = run([str(binary)] + words[3:], copy, sim_log, timeout[1])
@@ -97,7 +111,7 @@ def run_test(copy, test, log, timeout, jobs):
     if words[0] == "top" and len(words) == 6:
         name, banks, depth, seed, cycles = words[1:]
         binary = f"build/tb_{banks}_{depth}/Vtb_top"
-        if run(make + [binary], copy, log, timeout[0]) != 0:
+        if not run_build(copy, test, log, timeout[0], jobs):
             return "build error"
         test_log = copy / f"build/{name}.log"
         command = [binary, f"+TEST={name}", f"+SEED={seed}", f"+WATCHDOG={cycles}"]
@@ -113,15 +127,40 @@ def run_test(copy, test, log, timeout, jobs):
 
 
 def baseline(bench, tests, work, timeout, jobs):
-    """Run every test of one bench on an unchanged copy, which is built once."""
+    """Run every test of one bench on an unchanged copy, which is built once.
+
+    The copy starts from the models that make test left in the tree. The snapshot keeps the times of
+    the sources, so make rebuilds a model only when it is out of date.
+    """
     copy = work / f"baseline_{bench}"
     copy_repository(work / "source", copy)
+    seed_build(ROOT, copy, build_folders(tests))
     return {test: run_test(copy, test, copy / "mutant.log", timeout, jobs) for test in tests}
 
 
 def bench_of(test):
     words = test.split()
     return words[1] if words[0] in ("unit", "sim") and len(words) >= 2 else "top"
+
+
+def build_folders(tests):
+    """Return the folders under build/ that hold the models of the given tests."""
+    folders = set()
+    for test in tests:
+        words = test.split()
+        if words[0] in ("unit", "sim") and len(words) >= 2:
+            folders.add(f"unit_{words[1]}")
+        elif words[0] == "top" and len(words) == 6:
+            folders.add(f"tb_{words[2]}_{words[3]}")
+    return sorted(folders)
+
+
+def seed_build(source, copy, folders):
+    """Copy built models into a copy, keeping their times, so that make rebuilds only stale ones."""
+    for folder in folders:
+        if (source / "build" / folder).is_dir():
+            shutil.copytree(source / "build" / folder, copy / "build" / folder, symlinks=True,
+                            dirs_exist_ok=True)
 
 
 def mutant(row, work, timeout, jobs):
