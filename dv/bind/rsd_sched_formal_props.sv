@@ -1,0 +1,199 @@
+// Mode bound of rsd_sched for urgent entries, written from the mode rules.
+module rsd_sched_formal_props #(
+    parameter integer QUEUE_DEPTH = 32,
+    parameter integer MODE_BOUND = 32,  // clocks an urgent entry can wait in the other mode
+    parameter integer DWELL_W = 5
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [QUEUE_DEPTH*4-1:0] rq_rd_issue,
+    input logic [QUEUE_DEPTH-1:0] rq_rd_urgent,
+    input logic [QUEUE_DEPTH*4-1:0] rq_wr_issue,
+    input logic [QUEUE_DEPTH-1:0] rq_wr_urgent,
+    input logic [1:0] sc_col_valid,
+    input logic [1:0] sc_col_write,
+    input logic [2*$clog2(QUEUE_DEPTH)-1:0] sc_col_entry,
+    input logic [3:0] sc_col_pos,
+    input logic sc_write_mode,
+    input logic [DWELL_W-1:0] mode_dwell_q
+);
+
+  localparam integer ENTRY_W = $clog2(QUEUE_DEPTH);
+  localparam integer COLS = 4;
+  localparam logic [DWELL_W-1:0] DWELL_FULL = {DWELL_W{1'b1}};
+
+  // COLUMNS ON THE PORT
+  logic [QUEUE_DEPTH*COLS-1:0] rd_port;
+  logic [QUEUE_DEPTH*COLS-1:0] wr_port;
+
+  always_comb begin
+    rd_port = '0;
+    wr_port = '0;
+    for (int slot = 0; slot < 2; slot++) begin
+      if (sc_col_valid[slot]) begin
+        if (sc_col_write[slot]) begin
+          wr_port[{sc_col_entry[slot*ENTRY_W+:ENTRY_W], sc_col_pos[slot*2+:2]}] = 1'b1;
+        end else begin
+          rd_port[{sc_col_entry[slot*ENTRY_W+:ENTRY_W], sc_col_pos[slot*2+:2]}] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // URGENT ENTRIES WAITING
+  // An urgent entry waits while it has an issuable column that is not on the
+  // port. The scheduler sees the queue one clock late, and so does this shadow.
+  logic rd_waiting_d;
+  logic wr_waiting_d;
+  logic rd_waiting_q;
+  logic wr_waiting_q;
+
+  always_comb begin
+    rd_waiting_d = 1'b0;
+    wr_waiting_d = 1'b0;
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      if (rq_rd_urgent[entry] && |(rq_rd_issue[entry*COLS+:COLS] & ~rd_port[entry*COLS+:COLS])) begin
+        rd_waiting_d = 1'b1;
+      end
+      if (rq_wr_urgent[entry] && |(rq_wr_issue[entry*COLS+:COLS] & ~wr_port[entry*COLS+:COLS])) begin
+        wr_waiting_d = 1'b1;
+      end
+    end
+  end
+
+  // DWELL AND WAIT COUNTS
+  // The dwell counts clocks since the mode last changed and stops at its top.
+  // A wait counts the clocks in a row, this one included, in which an urgent
+  // entry of one direction waits in the other mode.
+  logic mode_q;
+  logic [DWELL_W-1:0] dwell_q;  // dwell of the last clock plus one
+  logic last_full_q;  // the dwell of the last clock was at its top
+  logic rd_waited_q;
+  logic wr_waited_q;
+  logic [7:0] rd_wait_q;
+  logic [7:0] wr_wait_q;
+  logic mode_changed;
+  logic [DWELL_W-1:0] dwell;
+  logic [7:0] rd_wait;
+  logic [7:0] wr_wait;
+
+  assign mode_changed = sc_write_mode != mode_q;
+  assign dwell = mode_changed ? '0 : dwell_q;
+  assign rd_wait = (sc_write_mode && rd_waiting_q) ?
+      ((rd_wait_q == 8'hff) ? rd_wait_q : rd_wait_q + 1'b1) : 8'd0;
+  assign wr_wait = (!sc_write_mode && wr_waiting_q) ?
+      ((wr_wait_q == 8'hff) ? wr_wait_q : wr_wait_q + 1'b1) : 8'd0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_waiting_q <= 1'b0;
+      wr_waiting_q <= 1'b0;
+      mode_q <= 1'b0;
+      dwell_q <= '0;
+      last_full_q <= 1'b0;
+      rd_waited_q <= 1'b0;
+      wr_waited_q <= 1'b0;
+      rd_wait_q <= '0;
+      wr_wait_q <= '0;
+    end else begin
+      rd_waiting_q <= rd_waiting_d;
+      wr_waiting_q <= wr_waiting_d;
+      mode_q <= sc_write_mode;
+      dwell_q <= (dwell == DWELL_FULL) ? dwell : dwell + 1'b1;
+      last_full_q <= dwell == DWELL_FULL;
+      rd_waited_q <= rd_waiting_q;
+      wr_waited_q <= wr_waiting_q;
+      rd_wait_q <= rd_wait;
+      wr_wait_q <= wr_wait;
+    end
+  end
+
+  // PROPERTIES
+  // An urgent read waits in write mode for at most MODE_BOUND clocks in a row,
+  // and an urgent write in read mode likewise. A direction with an urgent entry
+  // waiting is left only at the end of a full dwell, with an urgent entry of the
+  // other direction waiting too.
+  logic bad_read_wait;
+  logic bad_write_wait;
+  logic bad_leave_read;
+  logic bad_leave_write;
+
+  assign bad_read_wait = rd_wait > 8'(MODE_BOUND);
+  assign bad_write_wait = wr_wait > 8'(MODE_BOUND);
+  assign bad_leave_read = mode_changed && sc_write_mode && rd_waited_q && !(last_full_q && wr_waited_q);
+  assign bad_leave_write = mode_changed && !sc_write_mode && wr_waited_q &&
+      !(last_full_q && rd_waited_q);
+
+  // LEMMAS
+  // The dwell counter of the design equals the shadow, and a wait never
+  // exceeds the dwell by more than one clock. Together they rank the wait by
+  // the clocks left in the dwell, so that induction closes at a small depth.
+  logic bad_dwell;
+  logic bad_read_rank;
+  logic bad_write_rank;
+
+  assign bad_dwell = mode_dwell_q != dwell;
+  assign bad_read_rank = rd_wait > 8'(dwell) + 8'd1;
+  assign bad_write_rank = wr_wait > 8'(dwell) + 8'd1;
+
+  // ASSERTIONS
+  // Yosys takes one clocked immediate form, and the simulation build the
+  // concurrent form of the same expressions.
+`ifdef FORMAL
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_read_wait : assert (!bad_read_wait);
+      a_write_wait : assert (!bad_write_wait);
+      a_leave_read : assert (!bad_leave_read);
+      a_leave_write : assert (!bad_leave_write);
+      l_dwell : assert (!bad_dwell);
+      l_read_rank : assert (!bad_read_rank);
+      l_write_rank : assert (!bad_write_rank);
+    end
+  end
+`else
+  a_read_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_read_wait);
+  a_write_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_write_wait);
+  a_leave_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_leave_read);
+  a_leave_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_leave_write);
+  l_dwell :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_dwell);
+  l_read_rank :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_read_rank);
+  l_write_rank :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_write_rank);
+
+  // Waits that reach the other mode, and turns at the end of a full dwell
+  c_read_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_wait >= 8'd2);
+  c_write_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_wait >= 8'd2);
+  c_dwell_turn :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mode_changed && last_full_q && rd_waited_q && wr_waited_q);
+`endif
+
+endmodule
+
+`ifndef FORMAL
+bind rsd_sched rsd_sched_formal_props #(
+    .QUEUE_DEPTH(QUEUE_DEPTH)
+) u_rsd_sched_formal_props (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rq_rd_issue(rq_rd_issue),
+    .rq_rd_urgent(rq_rd_urgent),
+    .rq_wr_issue(rq_wr_issue),
+    .rq_wr_urgent(rq_wr_urgent),
+    .sc_col_valid(sc_col_valid),
+    .sc_col_write(sc_col_write),
+    .sc_col_entry(sc_col_entry),
+    .sc_col_pos(sc_col_pos),
+    .sc_write_mode(sc_write_mode),
+    .mode_dwell_q(mode_dwell_q)
+);
+`endif

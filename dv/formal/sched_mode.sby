@@ -1,0 +1,25 @@
+# k-induction, depth 2. rsd_sched at 4 banks and QUEUE_DEPTH 4 with every input free: queue
+# entries, urgency, bank flags, refresh and initialization requests, policy and watermarks.
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -I include --top sched_mode_harness -G NUM_BANKS=4 -G QUEUE_DEPTH=4 -G ROW_W=1 rsd_sched_many.v rsd_sched_count.v rsd_sched_select.v rsd_sched_oldest.v rsd_sched_state.v rsd_sched_pick.v rsd_sched_row.v rsd_sched.v rsd_sched_formal_props.sv sched_mode_harness.sv
+prep -top sched_mode_harness
+
+[files]
+include/rsd_defs.vh rtl/include/rsd_defs.vh
+rtl/rsd_sched_many.v
+rtl/rsd_sched_count.v
+rtl/rsd_sched_select.v
+rtl/rsd_sched_oldest.v
+rtl/rsd_sched_state.v
+rtl/rsd_sched_pick.v
+rtl/rsd_sched_row.v
+rtl/rsd_sched.v
+dv/bind/rsd_sched_formal_props.sv
+dv/formal/sched_mode_harness.sv
