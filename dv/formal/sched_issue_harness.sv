@@ -1,0 +1,271 @@
+// Column issue of a ready urgent read in rsd_sched, with the other entries free.
+module sched_issue_harness #(
+    parameter integer NUM_BANKS = 4,
+    parameter integer QUEUE_DEPTH = 4,
+    parameter integer ROW_W = 1,
+    parameter integer ISSUE_BOUND = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // POLICY
+    input logic [1:0] cfg_row_policy,
+    input logic [$clog2(QUEUE_DEPTH):0] cfg_wr_high,
+    input logic [$clog2(QUEUE_DEPTH):0] cfg_wr_low,
+    input logic [8:0] cfg_idle_close,
+
+    // QUEUE ENTRIES
+    input logic [QUEUE_DEPTH*4-1:0] rq_rd_pend,
+    input logic [QUEUE_DEPTH*4-1:0] rq_rd_issue,
+    input logic [QUEUE_DEPTH*6-1:0] rq_rd_bank,
+    input logic [QUEUE_DEPTH*ROW_W-1:0] rq_rd_row,
+    input logic [QUEUE_DEPTH*3-1:0] rq_rd_chunk,
+    input logic [QUEUE_DEPTH-1:0] rq_rd_hit,
+    input logic [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rq_rd_older,
+    input logic [QUEUE_DEPTH-1:0] rq_rd_urgent,
+    input logic [QUEUE_DEPTH-1:0] rq_rd_rmw,
+    input logic [QUEUE_DEPTH*4-1:0] rq_wr_pend,
+    input logic [QUEUE_DEPTH*4-1:0] rq_wr_issue,
+    input logic [QUEUE_DEPTH*6-1:0] rq_wr_bank,
+    input logic [QUEUE_DEPTH*ROW_W-1:0] rq_wr_row,
+    input logic [QUEUE_DEPTH*3-1:0] rq_wr_chunk,
+    input logic [QUEUE_DEPTH-1:0] rq_wr_hit,
+    input logic [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rq_wr_older,
+    input logic [QUEUE_DEPTH-1:0] rq_wr_urgent,
+    input logic [3:0] rq_hold_pos,
+
+    // BANK FLAGS
+    input logic [NUM_BANKS-1:0] bk_open,
+    input logic [NUM_BANKS-1:0] bk_act_ok,
+    input logic [NUM_BANKS-1:0] bk_pre_ok,
+    input logic [NUM_BANKS-1:0] bk_refpb_ok,
+    input logic [2*NUM_BANKS-1:0] bk_rd_ok,
+    input logic [2*NUM_BANKS-1:0] bk_wr_ok,
+    input logic bk_prea_ok,
+    input logic bk_refab_ok,
+    input logic bk_mrs_ok,
+    input logic bk_sre_ok,
+    input logic bk_srx_ok,
+
+    // REFRESH AND INITIALIZATION
+    input logic ref_req_valid,
+    input logic [2:0] ref_req_cmd,
+    input logic [5:0] ref_req_bank,
+    input logic ref_req_forced,
+    input logic init_stop,
+    input logic init_req_valid,
+    input logic [2:0] init_req_cmd,
+    input logic [3:0] init_req_mr,
+    input logic [7:0] init_req_value,
+
+    // ENTRY UNDER WATCH
+    input logic [$clog2(QUEUE_DEPTH)-1:0] watch_entry
+);
+
+  `include "rsd_defs.vh"
+
+  localparam integer ENTRY_W = $clog2(QUEUE_DEPTH);
+  localparam integer SLOTS = RSD_NUM_SLOTS;
+
+  // RESET
+  // Reset is held in the first clock only.
+  logic first_q = 1'b1;
+
+  always @(posedge clk) begin
+    first_q <= 1'b0;
+  end
+
+  always @(*) begin
+    assume (rst_n == !first_q);
+  end
+
+  // SCHEDULER
+  logic sc_ref_ack;
+  logic sc_init_ack;
+  logic sc_row_valid;
+  logic [RSD_ROW_CMD_W-1:0] sc_row_cmd;
+  logic [RSD_BANK_W-1:0] sc_row_bank;
+  logic [ROW_W-1:0] sc_row_row;
+  logic [RSD_MR_NUM_W-1:0] sc_row_mr;
+  logic [RSD_MR_VALUE_W-1:0] sc_row_value;
+  logic [SLOTS-1:0] sc_col_valid;
+  logic [SLOTS-1:0] sc_col_write;
+  logic [SLOTS-1:0] sc_col_ap;
+  logic [SLOTS*RSD_BANK_W-1:0] sc_col_bank;
+  logic [SLOTS*RSD_COL_W-1:0] sc_col_col;
+  logic [SLOTS*ENTRY_W-1:0] sc_col_entry;
+  logic [SLOTS*RSD_POS_W-1:0] sc_col_pos;
+  logic sc_write_mode;
+  logic sc_stat_turnaround;
+  logic [SLOTS-1:0] sc_stat_row_hit;
+
+  rsd_sched #(
+      .NUM_BANKS(NUM_BANKS),
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .ROW_W(ROW_W)
+  ) u_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_row_policy(cfg_row_policy),
+      .cfg_wr_high(cfg_wr_high),
+      .cfg_wr_low(cfg_wr_low),
+      .cfg_idle_close(cfg_idle_close),
+      .rq_rd_pend(rq_rd_pend),
+      .rq_rd_issue(rq_rd_issue),
+      .rq_rd_bank(rq_rd_bank),
+      .rq_rd_row(rq_rd_row),
+      .rq_rd_chunk(rq_rd_chunk),
+      .rq_rd_hit(rq_rd_hit),
+      .rq_rd_older(rq_rd_older),
+      .rq_rd_urgent(rq_rd_urgent),
+      .rq_rd_rmw(rq_rd_rmw),
+      .rq_wr_pend(rq_wr_pend),
+      .rq_wr_issue(rq_wr_issue),
+      .rq_wr_bank(rq_wr_bank),
+      .rq_wr_row(rq_wr_row),
+      .rq_wr_chunk(rq_wr_chunk),
+      .rq_wr_hit(rq_wr_hit),
+      .rq_wr_older(rq_wr_older),
+      .rq_wr_urgent(rq_wr_urgent),
+      .rq_hold_pos(rq_hold_pos),
+      .bk_open(bk_open),
+      .bk_act_ok(bk_act_ok),
+      .bk_pre_ok(bk_pre_ok),
+      .bk_refpb_ok(bk_refpb_ok),
+      .bk_rd_ok(bk_rd_ok),
+      .bk_wr_ok(bk_wr_ok),
+      .bk_prea_ok(bk_prea_ok),
+      .bk_refab_ok(bk_refab_ok),
+      .bk_mrs_ok(bk_mrs_ok),
+      .bk_sre_ok(bk_sre_ok),
+      .bk_srx_ok(bk_srx_ok),
+      .ref_req_valid(ref_req_valid),
+      .ref_req_cmd(ref_req_cmd),
+      .ref_req_bank(ref_req_bank),
+      .ref_req_forced(ref_req_forced),
+      .sc_ref_ack(sc_ref_ack),
+      .init_stop(init_stop),
+      .init_req_valid(init_req_valid),
+      .init_req_cmd(init_req_cmd),
+      .init_req_mr(init_req_mr),
+      .init_req_value(init_req_value),
+      .sc_init_ack(sc_init_ack),
+      .sc_row_valid(sc_row_valid),
+      .sc_row_cmd(sc_row_cmd),
+      .sc_row_bank(sc_row_bank),
+      .sc_row_row(sc_row_row),
+      .sc_row_mr(sc_row_mr),
+      .sc_row_value(sc_row_value),
+      .sc_col_valid(sc_col_valid),
+      .sc_col_write(sc_col_write),
+      .sc_col_ap(sc_col_ap),
+      .sc_col_bank(sc_col_bank),
+      .sc_col_col(sc_col_col),
+      .sc_col_entry(sc_col_entry),
+      .sc_col_pos(sc_col_pos),
+      .sc_write_mode(sc_write_mode),
+      .sc_stat_turnaround(sc_stat_turnaround),
+      .sc_stat_row_hit(sc_stat_row_hit)
+  );
+
+  // ENVIRONMENT
+  // One read entry is watched, chosen freely and held with its bank. While it is urgent, hits its open
+  // row and has an issuable column, no urgent read ahead of it in the scheduler's order (RMW reads
+  // first, then age) and no urgent write is issuable, its bank stays open with the read flags of both
+  // slots set, and no refresh, initialization, channel stop or held position intervenes. As in rsd_rq,
+  // its pending columns cover its issuable ones and either age matrix is a strict order. Every other
+  // input stays free, so younger urgent reads compete with it.
+  logic [ENTRY_W-1:0] watch_q;
+  logic [RSD_BANK_W-1:0] watch_bank_q;
+  logic [RSD_BANK_W-1:0] watch_bank;
+  logic [3:0] watch_issue;
+  logic [3:0] watch_port;
+  logic watch_ready;
+  logic urgent_ahead;
+
+  always @(posedge clk) begin
+    watch_q <= watch_entry;
+    watch_bank_q <= watch_bank;
+  end
+
+  assign watch_bank  = rq_rd_bank[watch_entry*6+:6];
+  assign watch_issue = rq_rd_issue[watch_entry*4+:4];
+
+  always @(*) begin
+    watch_port = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (sc_col_valid[slot] && !sc_col_write[slot] &&
+          sc_col_entry[slot*ENTRY_W+:ENTRY_W] == watch_entry) begin
+        watch_port[sc_col_pos[slot*RSD_POS_W+:RSD_POS_W]] = 1'b1;
+      end
+    end
+    urgent_ahead = 1'b0;
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      if (entry != watch_entry && rq_rd_urgent[entry] && rq_rd_issue[entry*4+:4] != 0 &&
+          !((rq_rd_rmw[watch_entry] && !rq_rd_rmw[entry]) ||
+            (rq_rd_rmw[watch_entry] == rq_rd_rmw[entry] &&
+             rq_rd_older[entry*QUEUE_DEPTH+watch_entry]))) begin
+        urgent_ahead = 1'b1;
+      end
+      if (rq_wr_urgent[entry] && rq_wr_issue[entry*4+:4] != 0) begin
+        urgent_ahead = 1'b1;
+      end
+    end
+  end
+
+  assign watch_ready = rq_rd_urgent[watch_entry] && rq_rd_hit[watch_entry] &&
+      (watch_issue & ~watch_port) != 0;
+
+  always @(*) begin
+    if (rst_n) begin
+      if (!first_q) assume (watch_entry == watch_q && watch_bank == watch_bank_q);
+      assume ((watch_issue & ~rq_rd_pend[watch_entry*4+:4]) == 0);
+      assume (!ref_req_valid && !init_req_valid && !init_stop && rq_hold_pos == 0);
+      for (int row = 0; row < QUEUE_DEPTH; row++) begin
+        for (int col = 0; col < QUEUE_DEPTH; col++) begin
+          if (row != col) begin
+            assume (rq_rd_older[row*QUEUE_DEPTH+col] != rq_rd_older[col*QUEUE_DEPTH+row]);
+            assume (rq_wr_older[row*QUEUE_DEPTH+col] != rq_wr_older[col*QUEUE_DEPTH+row]);
+            for (int third = 0; third < QUEUE_DEPTH; third++) begin
+              if (rq_rd_older[row*QUEUE_DEPTH+col] && rq_rd_older[col*QUEUE_DEPTH+third]) begin
+                assume (third == row || rq_rd_older[row*QUEUE_DEPTH+third]);
+              end
+              if (rq_wr_older[row*QUEUE_DEPTH+col] && rq_wr_older[col*QUEUE_DEPTH+third]) begin
+                assume (third == row || rq_wr_older[row*QUEUE_DEPTH+third]);
+              end
+            end
+          end
+        end
+      end
+      if (watch_ready) begin
+        assume (!urgent_ahead);
+        assume (watch_bank < NUM_BANKS);
+        assume (bk_open[watch_bank] && bk_rd_ok[watch_bank] && bk_rd_ok[NUM_BANKS+watch_bank]);
+      end
+    end
+  end
+
+  // ISSUE BOUND
+  // The wait counts the clocks in a row, this one included, in which the entry is ready and none of
+  // its columns is on the port.
+  logic [3:0] wait_q;
+  logic [3:0] wait_count;
+
+  assign wait_count = (watch_ready && watch_port == 0) ?
+      ((wait_q == 4'hf) ? wait_q : wait_q + 1'b1) : 4'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+    end else begin
+      wait_q <= wait_count;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_issue : assert (wait_count <= 4'(ISSUE_BOUND));
+    end
+  end
+
+endmodule
