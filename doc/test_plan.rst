@@ -189,13 +189,16 @@ sched_issue  rsd_sched, 4 banks, depth 4 a ready urgent read that is first in or
                                          clocks, with no refresh and no urgent write
 sched_groups rsd_sched, 16 banks,        the same within 4 clocks plus the urgent read columns queued behind
              depth 4                     it, which only leave the queue
+issue_write  rsd_sched, 4 banks, depth 4 sched_issue for an urgent write
+groups_write rsd_sched, 16 banks,        sched_groups for an urgent write
+             depth 4
 ============ =========================== ====================================================================
 
 axi_rob checks its properties from reset to depth 8 only. axi_rob_wait proves the pick bound by k-induction
 under the list lemmas of the axi_rob harness, which axi_rob checks to the same depth. The other jobs prove by
 k-induction. Of the scheduler half of the age bound the mode is proven (sched_mode, with every input of
-rsd_sched free), and the column issue of a ready urgent read (sched_issue and sched_groups, reads only,
-with no refresh). The opening of the row of an urgent entry has no proof, and the age checker checks the
+rsd_sched free), and the column issue of a ready urgent entry (sched_issue, sched_groups, issue_write and
+groups_write, with no refresh). The opening of the row of an urgent entry has no proof, and the age checker checks the
 whole bound in every top-level test.
 
 Coverage

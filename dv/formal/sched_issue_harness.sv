@@ -1,10 +1,11 @@
-// Column issue of a ready urgent read in rsd_sched, with the other entries free.
+// Column issue of a ready urgent entry in rsd_sched, with the other entries free.
 module sched_issue_harness #(
     parameter integer NUM_BANKS = 4,
     parameter integer QUEUE_DEPTH = 4,
     parameter integer ROW_W = 1,
     parameter integer ISSUE_BOUND = 4,
-    parameter integer RANKED = 0  // bound the wait by the urgent columns queued behind the entry
+    parameter integer RANKED = 0,  // bound the wait by the urgent columns queued behind the entry
+    parameter integer WRITE = 0  // watch a write entry
 ) (
     input logic clk,
     input logic rst_n,
@@ -169,13 +170,42 @@ module sched_issue_harness #(
       .sc_stat_row_hit(sc_stat_row_hit)
   );
 
+  // WATCHED DIRECTION
+  logic [QUEUE_DEPTH*4-1:0] own_pend;
+  logic [QUEUE_DEPTH*4-1:0] own_issue;
+  logic [QUEUE_DEPTH*6-1:0] own_bank;
+  logic [QUEUE_DEPTH-1:0] own_hit;
+  logic [QUEUE_DEPTH-1:0] own_urgent;
+  logic [QUEUE_DEPTH-1:0] own_rmw;
+  logic [QUEUE_DEPTH*QUEUE_DEPTH-1:0] own_older;
+  logic [2*NUM_BANKS-1:0] own_ok;
+  logic [QUEUE_DEPTH*4-1:0] other_issue;
+  logic [QUEUE_DEPTH-1:0] other_urgent;
+  logic own_live;
+  logic other_live;
+  logic own_mode;
+
+  assign own_pend = (WRITE != 0) ? rq_wr_pend : rq_rd_pend;
+  assign own_issue = (WRITE != 0) ? rq_wr_issue : rq_rd_issue;
+  assign own_bank = (WRITE != 0) ? rq_wr_bank : rq_rd_bank;
+  assign own_hit = (WRITE != 0) ? rq_wr_hit : rq_rd_hit;
+  assign own_urgent = (WRITE != 0) ? rq_wr_urgent : rq_rd_urgent;
+  assign own_rmw = (WRITE != 0) ? '0 : rq_rd_rmw;
+  assign own_older = (WRITE != 0) ? rq_wr_older : rq_rd_older;
+  assign own_ok = (WRITE != 0) ? bk_wr_ok : bk_rd_ok;
+  assign other_issue = (WRITE != 0) ? rq_rd_issue : rq_wr_issue;
+  assign other_urgent = (WRITE != 0) ? rq_rd_urgent : rq_wr_urgent;
+  assign own_live = (WRITE != 0) ? u_sched.wr_urgent_live : u_sched.rd_urgent_live;
+  assign other_live = (WRITE != 0) ? u_sched.rd_urgent_live : u_sched.wr_urgent_live;
+  assign own_mode = u_sched.write_mode_q == (WRITE != 0);
+
   // ENVIRONMENT
-  // One read entry is watched, chosen freely and held with its bank. While it is urgent, hits its open
-  // row and has an issuable column, no urgent read ahead of it in the scheduler's order (RMW reads
-  // first, then age) and no urgent write is issuable, its bank stays open with the read flags of both
-  // slots set, and no refresh, initialization, channel stop or held position intervenes. As in rsd_rq,
-  // its pending columns cover its issuable ones and either age matrix is a strict order. Every other
-  // input stays free, so younger urgent reads compete with it.
+  // One entry of the watched direction is chosen freely and held with its bank. While it is urgent, hits
+  // its open row and has an issuable column, no urgent entry ahead of it in the scheduler's order (RMW
+  // reads first, then age) and no urgent entry of the other direction is issuable, its bank stays open
+  // with the column flags of both slots set, and no refresh, initialization, channel stop or held
+  // position intervenes. As in rsd_rq, its pending columns cover its issuable ones and either age matrix
+  // is a strict order. Every other input stays free, so younger urgent entries compete with it.
   logic [ENTRY_W-1:0] watch_q;
   logic [RSD_BANK_W-1:0] watch_bank_q;
   logic [RSD_BANK_W-1:0] watch_bank;
@@ -189,38 +219,38 @@ module sched_issue_harness #(
     watch_bank_q <= watch_bank;
   end
 
-  assign watch_bank  = rq_rd_bank[watch_entry*6+:6];
-  assign watch_issue = rq_rd_issue[watch_entry*4+:4];
+  assign watch_bank  = own_bank[watch_entry*6+:6];
+  assign watch_issue = own_issue[watch_entry*4+:4];
 
   always @(*) begin
     watch_port = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (sc_col_valid[slot] && !sc_col_write[slot] &&
+      if (sc_col_valid[slot] && sc_col_write[slot] == (WRITE != 0) &&
           sc_col_entry[slot*ENTRY_W+:ENTRY_W] == watch_entry) begin
         watch_port[sc_col_pos[slot*RSD_POS_W+:RSD_POS_W]] = 1'b1;
       end
     end
     urgent_ahead = 1'b0;
     for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-      if (entry != watch_entry && rq_rd_urgent[entry] && rq_rd_issue[entry*4+:4] != 0 &&
-          !((rq_rd_rmw[watch_entry] && !rq_rd_rmw[entry]) ||
-            (rq_rd_rmw[watch_entry] == rq_rd_rmw[entry] &&
-             rq_rd_older[entry*QUEUE_DEPTH+watch_entry]))) begin
+      if (entry != watch_entry && own_urgent[entry] && own_issue[entry*4+:4] != 0 &&
+          !((own_rmw[watch_entry] && !own_rmw[entry]) ||
+            (own_rmw[watch_entry] == own_rmw[entry] &&
+             own_older[entry*QUEUE_DEPTH+watch_entry]))) begin
         urgent_ahead = 1'b1;
       end
-      if (rq_wr_urgent[entry] && rq_wr_issue[entry*4+:4] != 0) begin
+      if (other_urgent[entry] && other_issue[entry*4+:4] != 0) begin
         urgent_ahead = 1'b1;
       end
     end
   end
 
-  assign watch_ready = rq_rd_urgent[watch_entry] && rq_rd_hit[watch_entry] &&
+  assign watch_ready = own_urgent[watch_entry] && own_hit[watch_entry] &&
       (watch_issue & ~watch_port) != 0;
 
   always @(*) begin
     if (rst_n) begin
       if (!first_q) assume (watch_entry == watch_q && watch_bank == watch_bank_q);
-      assume ((watch_issue & ~rq_rd_pend[watch_entry*4+:4]) == 0);
+      assume ((watch_issue & ~own_pend[watch_entry*4+:4]) == 0);
       assume (!ref_req_valid && !init_req_valid && !init_stop && rq_hold_pos == 0);
       for (int row = 0; row < QUEUE_DEPTH; row++) begin
         for (int col = 0; col < QUEUE_DEPTH; col++) begin
@@ -241,7 +271,7 @@ module sched_issue_harness #(
       if (watch_ready) begin
         assume (!urgent_ahead);
         assume (watch_bank < NUM_BANKS);
-        assume (bk_open[watch_bank] && bk_rd_ok[watch_bank] && bk_rd_ok[NUM_BANKS+watch_bank]);
+        assume (bk_open[watch_bank] && own_ok[watch_bank] && own_ok[NUM_BANKS+watch_bank]);
       end
     end
   end
@@ -267,15 +297,15 @@ module sched_issue_harness #(
     urgent_count = '0;
     port_columns = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (sc_col_valid[slot] && !sc_col_write[slot]) begin
+      if (sc_col_valid[slot] && sc_col_write[slot] == (WRITE != 0)) begin
         port_columns[{
           sc_col_entry[slot*ENTRY_W+:ENTRY_W], sc_col_pos[slot*RSD_POS_W+:RSD_POS_W]
         }] = 1'b1;
       end
     end
     for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-      urgent_columns[entry*4+:4] = (entry != watch_entry && rq_rd_urgent[entry]) ?
-          rq_rd_issue[entry*4+:4] : 4'd0;
+      urgent_columns[entry*4+:4] = (entry != watch_entry && own_urgent[entry]) ?
+          own_issue[entry*4+:4] : 4'd0;
       for (int column = 0; column < 4; column++) begin
         urgent_count = urgent_count + 5'(urgent_columns[entry*4+column]);
       end
@@ -342,10 +372,10 @@ module sched_issue_harness #(
     if (rst_n) begin
       a_issue : assert (6'(wait_count) <= limit);
       if (wait_count >= 5'd2) begin
-        l_read_live : assert (u_sched.rd_urgent_live && !u_sched.wr_urgent_live);
+        l_live : assert (own_live && !other_live);
       end
       if (wait_count >= 5'd3) begin
-        l_read_mode : assert (!u_sched.write_mode_q);
+        l_mode : assert (own_mode);
       end
       if (RANKED != 0 && wait_count != 0) begin
         l_start : assert (start == urgent_count_of(snapshot));
