@@ -192,14 +192,17 @@ sched_groups rsd_sched, 16 banks,        the same within 4 clocks plus the urgen
 issue_write  rsd_sched, 4 banks, depth 4 sched_issue for an urgent write
 groups_write rsd_sched, 16 banks,        sched_groups for an urgent write
              depth 4
+row_urgent   rsd_sched, 16 banks,        an urgent read whose bank is closed gets its ACT within 3 clocks
+             depth 4
 ============ =========================== ====================================================================
 
 axi_rob checks its properties from reset to depth 8 only. axi_rob_wait proves the pick bound by k-induction
 under the list lemmas of the axi_rob harness, which axi_rob checks to the same depth. The other jobs prove by
 k-induction. Of the scheduler half of the age bound the mode is proven (sched_mode, with every input of
 rsd_sched free), and the column issue of a ready urgent entry (sched_issue, sched_groups, issue_write and
-groups_write, with no refresh). The opening of the row of an urgent entry has no proof, and the age checker checks the
-whole bound in every top-level test.
+groups_write, with no refresh), and the ACT of an urgent read whose bank is closed (row_urgent). The PRE of
+an urgent entry that misses an open row and the readiness of the bank flags in time have no proof, and the
+age checker checks the whole bound in every top-level test.
 
 Coverage
 --------

@@ -5,7 +5,8 @@ module sched_issue_harness #(
     parameter integer ROW_W = 1,
     parameter integer ISSUE_BOUND = 4,
     parameter integer RANKED = 0,  // bound the wait by the urgent columns queued behind the entry
-    parameter integer WRITE = 0  // watch a write entry
+    parameter integer WRITE = 0,  // watch a write entry
+    parameter integer ROW = 0  // watch the ACT of an urgent entry whose bank is closed
 ) (
     input logic clk,
     input logic rst_n,
@@ -174,6 +175,7 @@ module sched_issue_harness #(
   logic [QUEUE_DEPTH*4-1:0] own_pend;
   logic [QUEUE_DEPTH*4-1:0] own_issue;
   logic [QUEUE_DEPTH*6-1:0] own_bank;
+  logic [QUEUE_DEPTH*ROW_W-1:0] own_row;
   logic [QUEUE_DEPTH-1:0] own_hit;
   logic [QUEUE_DEPTH-1:0] own_urgent;
   logic [QUEUE_DEPTH-1:0] own_rmw;
@@ -188,6 +190,7 @@ module sched_issue_harness #(
   assign own_pend = (WRITE != 0) ? rq_wr_pend : rq_rd_pend;
   assign own_issue = (WRITE != 0) ? rq_wr_issue : rq_rd_issue;
   assign own_bank = (WRITE != 0) ? rq_wr_bank : rq_rd_bank;
+  assign own_row = (WRITE != 0) ? rq_wr_row : rq_rd_row;
   assign own_hit = (WRITE != 0) ? rq_wr_hit : rq_rd_hit;
   assign own_urgent = (WRITE != 0) ? rq_wr_urgent : rq_rd_urgent;
   assign own_rmw = (WRITE != 0) ? '0 : rq_rd_rmw;
@@ -207,6 +210,8 @@ module sched_issue_harness #(
   // position intervenes. As in rsd_rq, its pending columns cover its issuable ones and either age matrix
   // is a strict order. Every other input stays free, so younger urgent entries compete with it.
   logic [ENTRY_W-1:0] watch_q;
+  logic [ROW_W-1:0] watch_row_q;
+  logic watch_ready_q;
   logic [RSD_BANK_W-1:0] watch_bank_q;
   logic [RSD_BANK_W-1:0] watch_bank;
   logic [3:0] watch_issue;
@@ -216,6 +221,8 @@ module sched_issue_harness #(
 
   always @(posedge clk) begin
     watch_q <= watch_entry;
+    watch_row_q <= own_row[watch_entry*ROW_W+:ROW_W];
+    watch_ready_q <= watch_ready;
     watch_bank_q <= watch_bank;
   end
 
@@ -244,7 +251,14 @@ module sched_issue_harness #(
     end
   end
 
-  assign watch_ready = own_urgent[watch_entry] && own_hit[watch_entry] &&
+  // With ROW set the entry is ready while its bank is closed, and it is served by an ACT to its bank.
+  logic watch_served;
+
+  assign watch_served = (ROW != 0) ?
+      (sc_row_valid && sc_row_cmd == RSD_CMD_ACT && sc_row_bank == watch_bank &&
+       sc_row_row == own_row[watch_entry*ROW_W+:ROW_W]) : watch_port != 0;
+  assign watch_ready = own_urgent[watch_entry] &&
+      ((ROW != 0) ? !bk_open[watch_bank] : own_hit[watch_entry]) &&
       (watch_issue & ~watch_port) != 0;
 
   always @(*) begin
@@ -271,7 +285,12 @@ module sched_issue_harness #(
       if (watch_ready) begin
         assume (!urgent_ahead);
         assume (watch_bank < NUM_BANKS);
-        assume (bk_open[watch_bank] && own_ok[watch_bank] && own_ok[NUM_BANKS+watch_bank]);
+        if (ROW != 0) begin
+          assume (bk_act_ok[watch_bank]);
+          if (watch_ready_q) assume (own_row[watch_entry*ROW_W+:ROW_W] == watch_row_q);
+        end else begin
+          assume (bk_open[watch_bank] && own_ok[watch_bank] && own_ok[NUM_BANKS+watch_bank]);
+        end
       end
     end
   end
@@ -291,7 +310,6 @@ module sched_issue_harness #(
   logic [QUEUE_DEPTH*4-1:0] port_columns_q;
   logic [QUEUE_DEPTH*4-1:0] port_columns;
   logic [4:0] urgent_count;
-  logic watch_ready_q;
 
   always @(*) begin
     urgent_count = '0;
@@ -314,8 +332,7 @@ module sched_issue_harness #(
 
   always @(posedge clk) begin
     urgent_columns_q <= urgent_columns;
-    port_columns_q <= port_columns;
-    watch_ready_q <= watch_ready;
+    port_columns_q   <= port_columns;
   end
 
   always @(*) begin
@@ -340,7 +357,7 @@ module sched_issue_harness #(
   logic [QUEUE_DEPTH*4-1:0] served;
   logic [4:0] served_count;
 
-  assign wait_count = (watch_ready && watch_port == 0) ?
+  assign wait_count = (watch_ready && !watch_served) ?
       ((wait_q == 5'h1f) ? wait_q : wait_q + 1'b1) : 5'd0;
   assign start = (wait_q == 0) ? urgent_count : start_q;
   assign snapshot = (wait_q == 0) ? urgent_columns : snapshot_q;
