@@ -251,7 +251,7 @@ module sched_issue_harness #(
     end
   end
 
-  // With ROW set the entry is ready while its bank is closed, and it is served by an ACT to its bank.
+  // With ROW set the entry is ready while its bank is closed, and an ACT to its bank and row serves it.
   logic watch_served;
 
   assign watch_served = (ROW != 0) ?
