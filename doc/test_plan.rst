@@ -193,12 +193,26 @@ rmw_order    rsd_rmw, depth 4            RMW allocation order, one read per writ
 axi_rob      rsd_axi_rob, depth 4        per-ID pick order, heads, carried fields and error slots
 axi_rob_wait rsd_axi_rob, depth 4        a complete head is picked within 11 clocks with the drain enabled
 rq_age       rsd_rq_age, depth 4         ages, urgency, the age-cap error and the age matrix
+sched_mode   rsd_sched, 4 banks, depth 4 an urgent entry waits in the other mode for at most 32 clocks, and
+                                         its own mode is left only after a full dwell
+sched_issue  rsd_sched, 4 banks, depth 4 a ready urgent read that is first in order issues a column within 4
+                                         clocks, with no refresh and no urgent write
+sched_groups rsd_sched, 16 banks,        the same within 4 clocks plus the urgent read columns queued behind
+             depth 4                     it, which only leave the queue
+issue_write  rsd_sched, 4 banks, depth 4 sched_issue for an urgent write
+groups_write rsd_sched, 16 banks,        sched_groups for an urgent write
+             depth 4
+row_urgent   rsd_sched, 16 banks,        an urgent read whose bank is closed gets its ACT within 3 clocks
+             depth 4
 ============ =========================== ====================================================================
 
 axi_rob checks its properties from reset to depth 8 only. axi_rob_wait proves the pick bound by k-induction
 under the list lemmas of the axi_rob harness, which axi_rob checks to the same depth. The other jobs prove by
-k-induction. The scheduler half of the age bound (an urgent entry served within the service time) has no
-proof, and the age checker checks the bound in every top-level test.
+k-induction. Of the scheduler half of the age bound the mode is proven (sched_mode, with every input of
+rsd_sched free), and the column issue of a ready urgent entry (sched_issue, sched_groups, issue_write and
+groups_write, with no refresh), and the ACT of an urgent read whose bank is closed (row_urgent). The PRE of
+an urgent entry that misses an open row and the readiness of the bank flags in time have no proof, and the
+age checker checks the whole bound in every top-level test.
 
 Coverage
 --------
