@@ -167,80 +167,116 @@ module rsd_bank #(
   wire row_mrs;
   wire row_sre;
   wire row_srx;
-  wire [RSD_BG_W-1:0] row_bg;
+  wire [BG_COUNT-1:0] row_bg_hit;
+  wire [NUM_BANKS-1:0] row_bank_hit;
 
-  assign row_act = sc_row_valid & (sc_row_cmd == RSD_CMD_ACT);
-  assign row_pre = sc_row_valid & (sc_row_cmd == RSD_CMD_PRE);
-  assign row_prea = sc_row_valid & (sc_row_cmd == RSD_CMD_PREA);
+  assign row_act   = sc_row_valid & (sc_row_cmd == RSD_CMD_ACT);
+  assign row_pre   = sc_row_valid & (sc_row_cmd == RSD_CMD_PRE);
+  assign row_prea  = sc_row_valid & (sc_row_cmd == RSD_CMD_PREA);
   assign row_refpb = sc_row_valid & (sc_row_cmd == RSD_CMD_REFPB);
   assign row_refab = sc_row_valid & (sc_row_cmd == RSD_CMD_REFAB);
-  assign row_mrs = sc_row_valid & (sc_row_cmd == RSD_CMD_MRS);
-  assign row_sre = sc_row_valid & (sc_row_cmd == RSD_CMD_SRE);
-  assign row_srx = sc_row_valid & (sc_row_cmd == RSD_CMD_SRX);
-  assign row_bg = sc_row_bank[BG_LSB+:RSD_BG_W];
-
-  // COLUMN SLOT DECODE
-  wire [SLOTS-1:0] col_rd;
-  wire [SLOTS-1:0] col_wr;
-  wire [SLOTS*RSD_BG_W-1:0] col_bg;
+  assign row_mrs   = sc_row_valid & (sc_row_cmd == RSD_CMD_MRS);
+  assign row_sre   = sc_row_valid & (sc_row_cmd == RSD_CMD_SRE);
+  assign row_srx   = sc_row_valid & (sc_row_cmd == RSD_CMD_SRX);
 
   genvar s;
+  genvar g;
+  genvar b;
+  generate
+    for (g = 0; g < BG_COUNT; g = g + 1) begin : g_row_bg
+      assign row_bg_hit[g] = sc_row_bank[BG_LSB+:RSD_BG_W] == g;
+    end
+
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_row_bank
+      localparam [RSD_BANK_W-1:0] BANK = b;
+
+      assign row_bank_hit[b] = sc_row_bank == BANK;
+    end
+  endgenerate
+
+  // COLUMN SLOT DECODE
+  // The bank and group fields are decoded once here. The flags below are
+  // then a few AND/OR gates over the decode and registered terms.
+  wire [SLOTS-1:0] col_rd;
+  wire [SLOTS-1:0] col_wr;
+  wire [SLOTS*BG_COUNT-1:0] col_bg_hit;  // [slot*BG_COUNT+group], valid commands only
+  wire [SLOTS*NUM_BANKS-1:0] col_bank_hit;  // [slot*NUM_BANKS+bank], valid commands only
+
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
       assign col_rd[s] = sc_col_valid[s] & ~sc_col_write[s];
       assign col_wr[s] = sc_col_valid[s] & sc_col_write[s];
-      assign col_bg[s*RSD_BG_W+:RSD_BG_W] = sc_col_bank[s*RSD_BANK_W+BG_LSB+:RSD_BG_W];
+
+      for (g = 0; g < BG_COUNT; g = g + 1) begin : g_slot_bg
+        assign col_bg_hit[s*BG_COUNT+g] = sc_col_valid[s] &
+            (sc_col_bank[s*RSD_BANK_W+BG_LSB+:RSD_BG_W] == g);
+      end
+
+      for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_slot_bank
+        localparam [RSD_BANK_W-1:0] BANK = b;
+
+        assign col_bank_hit[s*NUM_BANKS+b] = sc_col_valid[s] &
+            (sc_col_bank[s*RSD_BANK_W+:RSD_BANK_W] == BANK);
+      end
     end
   endgenerate
 
-  // ACT, RD AND WR TO NEXT ACT
+  // LIMIT REGISTERS
+  // Every load value and every hold bit is a function of the timing
+  // registers alone, and those are locked from INIT_START, so they are
+  // registered here and no adder or compare sits behind the command decode.
+  // They reset to the longest count, which is never early, and take their
+  // values in the first clock after reset.
+  //
   // An auto-precharge starts at the later of ACT + tRAS and the column's own
-  // limit, and the next ACT waits tRP after that, so each path is a sum of
-  // two limits. The sums are one bit wider than a limit, so none of them
-  // saturates, and tRC joins the ACT path here because every limit holds on
-  // its own. They are registered so that no adder sits in front of the load
-  // values, and they reset to the longest count, which is never early.
-  reg  [ACT_W-1:0] act_act_q;
-  reg  [ACT_W-1:0] pre_act_q;
-  reg  [ACT_W-1:0] rd_act_q;
-  reg  [ACT_W-1:0] wr_act_q;
+  // limit, and the next ACT waits tRP after that, so each path to the next
+  // ACT is a sum of two limits. The sums are one bit wider than a limit, so
+  // none of them saturates, and tRC joins the ACT path because every limit
+  // holds on its own.
   wire [ACT_W-1:0] ras_act_sum;
   wire [ACT_W-1:0] rd_act_sum;
   wire [ACT_W-1:0] wr_act_sum;
-  wire [ACT_W-1:0] rc_act;
-  wire [ACT_W-1:0] rp_act;
+  wire [ACT_W-1:0] act_act_limit;
+  wire [ACT_W-1:0] pre_act_limit;
+  wire [ACT_W-1:0] rd_act_limit;
+  wire [ACT_W-1:0] wr_act_limit;
 
   assign ras_act_sum = {1'b0, cfg_t_ras} + {1'b0, cfg_t_rp};
   assign rd_act_sum = {1'b0, cfg_t_rtp} + {1'b0, cfg_t_rp};
   assign wr_act_sum = {1'b0, cfg_t_wr2pre} + {1'b0, cfg_t_rp};
-  assign rc_act = {1'b0, cfg_t_rc};
-  assign rp_act = {1'b0, cfg_t_rp};
+  assign act_act_limit = (ras_act_sum > {1'b0, cfg_t_rc}) ? ras_act_sum : {1'b0, cfg_t_rc};
+  assign pre_act_limit = ({1'b0, cfg_t_rp} > REOPEN_SLOTS) ? {1'b0, cfg_t_rp} : REOPEN_SLOTS;
+  assign rd_act_limit = (rd_act_sum > REOPEN_SLOTS) ? rd_act_sum : REOPEN_SLOTS;
+  assign wr_act_limit = (wr_act_sum > REOPEN_SLOTS) ? wr_act_sum : REOPEN_SLOTS;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      act_act_q <= {ACT_W{1'b1}};
-      pre_act_q <= {ACT_W{1'b1}};
-      rd_act_q  <= {ACT_W{1'b1}};
-      wr_act_q  <= {ACT_W{1'b1}};
-    end else begin
-      act_act_q <= (ras_act_sum > rc_act) ? ras_act_sum : rc_act;
-      pre_act_q <= (rp_act > REOPEN_SLOTS) ? rp_act : REOPEN_SLOTS;
-      rd_act_q  <= (rd_act_sum > REOPEN_SLOTS) ? rd_act_sum : REOPEN_SLOTS;
-      wr_act_q  <= (wr_act_sum > REOPEN_SLOTS) ? wr_act_sum : REOPEN_SLOTS;
-    end
-  end
-
-  // SHARED LOAD VALUES
+  // Row slot, ready at slot 0 unless a width says otherwise
   wire [ACT_W-1:0] act_act_slots;
   wire act_act_block;
+  wire [ACT_W-1:0] pre_act_slots;
+  wire pre_act_block;
   wire [RSD_TIMER_W-1:0] ras_slots;
   wire ras_block;
   wire [RSD_TIMER_W-1:0] rcd_slots;
-  wire [SLOTS-1:0] rcd_block;
-  wire [ACT_W-1:0] pre_act_slots;
-  wire pre_act_block;
+  wire [SLOTS-1:0] rcd_block;  // [ready slot]
   wire [RSD_TIMER_W-1:0] rfcpb_slots;
   wire rfcpb_block;
+  wire [RSD_TIMER_W-1:0] rfcab_slots;
+  wire [SLOTS-1:0] rfcab_block;
+  wire [RSD_TIMER_W-1:0] mrd_slots;
+  wire [SLOTS-1:0] mrd_block;
+  wire [RSD_TIMER_W-1:0] xs_slots;
+  wire [SLOTS-1:0] xs_block;
+  wire [RSD_TIMER_W-1:0] ckesr_slots;
+  wire ckesr_block;
+  wire [RSD_TIMER_W-1:0] rrds_slots;
+  wire rrds_block;
+  wire [RSD_TIMER_W-1:0] rrdl_slots;
+  wire rrdl_block;
+  wire [RSD_TIMER_W-1:0] rrefd_slots;
+  wire rrefd_block;
+  wire [RSD_TIMER_W-1:0] faw_slots;
+
+  // Column slots, [command slot] and [command slot * SLOTS + ready slot]
   wire [SLOTS*RSD_TIMER_W-1:0] rtp_slots;
   wire [SLOTS-1:0] rtp_block;
   wire [SLOTS*RSD_TIMER_W-1:0] wrpre_slots;
@@ -250,7 +286,7 @@ module rsd_bank #(
   wire [SLOTS*ACT_W-1:0] wr_act_slots;
   wire [SLOTS-1:0] wr_act_block;
   wire [SLOTS*RSD_TIMER_W-1:0] ccdl_slots;
-  wire [SLOTS*SLOTS-1:0] ccdl_block;  // [command slot * SLOTS + ready slot]
+  wire [SLOTS*SLOTS-1:0] ccdl_block;
   wire [SLOTS*RSD_TIMER_W-1:0] wtrl_slots;
   wire [SLOTS*SLOTS-1:0] wtrl_block;
   wire [SLOTS*RSD_TIMER_W-1:0] wtrs_slots;
@@ -258,38 +294,152 @@ module rsd_bank #(
   wire [SLOTS*RSD_TIMER_W-1:0] rtw_slots;
   wire [SLOTS*SLOTS-1:0] rtw_block;
 
-  assign act_act_slots = act_slots_left(act_act_q, 1'b0);
-  assign act_act_block = act_blocks(act_act_q, 1'b0);
-  assign ras_slots = slots_left(cfg_t_ras, 1'b0);
-  assign ras_block = blocks(cfg_t_ras, 1'b0, 1'b0);
-  assign pre_act_slots = act_slots_left(pre_act_q, 1'b0);
-  assign pre_act_block = act_blocks(pre_act_q, 1'b0);
-  assign rfcpb_slots = slots_left(cfg_t_rfcpb, 1'b0);
-  assign rfcpb_block = blocks(cfg_t_rfcpb, 1'b0, 1'b0);
-  assign rcd_slots = slots_left(cfg_t_rcd, 1'b0);
+  localparam integer ROW_LIMIT_W = 2 * (ACT_W + 1) + 6 * (RSD_TIMER_W + 1) + 4 * (RSD_TIMER_W + SLOTS) +
+      RSD_TIMER_W;
+  localparam integer COL_LIMIT_W = SLOTS * (4 * (RSD_TIMER_W + SLOTS) + 2 * (RSD_TIMER_W + 1) +
+      2 * (ACT_W + 1));
+  localparam integer LIMIT_W = ROW_LIMIT_W + COL_LIMIT_W;
 
-  genvar k;
+  wire [ROW_LIMIT_W-1:0] row_limit_next;
+  wire [COL_LIMIT_W-1:0] col_limit_next;
+  wire [LIMIT_W-1:0] limit_next;
+  reg [LIMIT_W-1:0] limit_q;
+
+  assign row_limit_next = {
+    act_slots_left(act_act_limit, 1'b0),
+    act_blocks(act_act_limit, 1'b0),
+    act_slots_left(pre_act_limit, 1'b0),
+    act_blocks(pre_act_limit, 1'b0),
+    slots_left(cfg_t_ras, 1'b0),
+    blocks(cfg_t_ras, 1'b0, 1'b0),
+    slots_left(cfg_t_rcd, 1'b0),
+    blocks(cfg_t_rcd, 1'b0, 1'b1),
+    blocks(cfg_t_rcd, 1'b0, 1'b0),
+    slots_left(cfg_t_rfcpb, 1'b0),
+    blocks(cfg_t_rfcpb, 1'b0, 1'b0),
+    slots_left(cfg_t_rfcab, 1'b0),
+    blocks(cfg_t_rfcab, 1'b0, 1'b1),
+    blocks(cfg_t_rfcab, 1'b0, 1'b0),
+    slots_left(cfg_t_mrd, 1'b0),
+    blocks(cfg_t_mrd, 1'b0, 1'b1),
+    blocks(cfg_t_mrd, 1'b0, 1'b0),
+    slots_left(cfg_t_xs, 1'b0),
+    blocks(cfg_t_xs, 1'b0, 1'b1),
+    blocks(cfg_t_xs, 1'b0, 1'b0),
+    slots_left(cfg_t_ckesr, 1'b0),
+    blocks(cfg_t_ckesr, 1'b0, 1'b0),
+    slots_left(cfg_t_rrds, 1'b0),
+    blocks(cfg_t_rrds, 1'b0, 1'b0),
+    slots_left(cfg_t_rrdl, 1'b0),
+    blocks(cfg_t_rrdl, 1'b0, 1'b0),
+    slots_left(cfg_t_rrefd, 1'b0),
+    blocks(cfg_t_rrefd, 1'b0, 1'b0),
+    slots_left(cfg_t_faw, 1'b0)
+  };
+
   generate
-    for (s = 0; s < SLOTS; s = s + 1) begin : g_load
-      assign rcd_block[s] = blocks(cfg_t_rcd, 1'b0, s[0]);
-      assign rtp_slots[s*RSD_TIMER_W+:RSD_TIMER_W] = slots_left(cfg_t_rtp, s[0]);
-      assign rtp_block[s] = blocks(cfg_t_rtp, s[0], 1'b0);
-      assign wrpre_slots[s*RSD_TIMER_W+:RSD_TIMER_W] = slots_left(cfg_t_wr2pre, s[0]);
-      assign wrpre_block[s] = blocks(cfg_t_wr2pre, s[0], 1'b0);
-      assign rd_act_slots[s*ACT_W+:ACT_W] = act_slots_left(rd_act_q, s[0]);
-      assign rd_act_block[s] = act_blocks(rd_act_q, s[0]);
-      assign wr_act_slots[s*ACT_W+:ACT_W] = act_slots_left(wr_act_q, s[0]);
-      assign wr_act_block[s] = act_blocks(wr_act_q, s[0]);
-      assign ccdl_slots[s*RSD_TIMER_W+:RSD_TIMER_W] = slots_left(cfg_t_ccdl, s[0]);
-      assign wtrl_slots[s*RSD_TIMER_W+:RSD_TIMER_W] = slots_left(cfg_t_wr2rdl, s[0]);
-      assign wtrs_slots[s*RSD_TIMER_W+:RSD_TIMER_W] = slots_left(cfg_t_wr2rds, s[0]);
-      assign rtw_slots[s*RSD_TIMER_W+:RSD_TIMER_W] = slots_left(cfg_t_rd2wr, s[0]);
-      for (k = 0; k < SLOTS; k = k + 1) begin : g_ready
-        assign ccdl_block[s*SLOTS+k] = blocks(cfg_t_ccdl, s[0], k[0]);
-        assign wtrl_block[s*SLOTS+k] = blocks(cfg_t_wr2rdl, s[0], k[0]);
-        assign wtrs_block[s*SLOTS+k] = blocks(cfg_t_wr2rds, s[0], k[0]);
-        assign rtw_block[s*SLOTS+k]  = blocks(cfg_t_rd2wr, s[0], k[0]);
-      end
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_col_limit
+      localparam integer BASE = s * COL_LIMIT_W / SLOTS;
+
+      assign col_limit_next[BASE+:COL_LIMIT_W/SLOTS] = {
+        slots_left(cfg_t_rtp, s[0]),
+        blocks(cfg_t_rtp, s[0], 1'b0),
+        slots_left(cfg_t_wr2pre, s[0]),
+        blocks(cfg_t_wr2pre, s[0], 1'b0),
+        act_slots_left(rd_act_limit, s[0]),
+        act_blocks(rd_act_limit, s[0]),
+        act_slots_left(wr_act_limit, s[0]),
+        act_blocks(wr_act_limit, s[0]),
+        slots_left(cfg_t_ccdl, s[0]),
+        blocks(cfg_t_ccdl, s[0], 1'b1),
+        blocks(cfg_t_ccdl, s[0], 1'b0),
+        slots_left(cfg_t_wr2rdl, s[0]),
+        blocks(cfg_t_wr2rdl, s[0], 1'b1),
+        blocks(cfg_t_wr2rdl, s[0], 1'b0),
+        slots_left(cfg_t_wr2rds, s[0]),
+        blocks(cfg_t_wr2rds, s[0], 1'b1),
+        blocks(cfg_t_wr2rds, s[0], 1'b0),
+        slots_left(cfg_t_rd2wr, s[0]),
+        blocks(cfg_t_rd2wr, s[0], 1'b1),
+        blocks(cfg_t_rd2wr, s[0], 1'b0)
+      };
+
+      assign {
+        rtp_slots[s*RSD_TIMER_W+:RSD_TIMER_W],
+        rtp_block[s],
+        wrpre_slots[s*RSD_TIMER_W+:RSD_TIMER_W],
+        wrpre_block[s],
+        rd_act_slots[s*ACT_W+:ACT_W],
+        rd_act_block[s],
+        wr_act_slots[s*ACT_W+:ACT_W],
+        wr_act_block[s],
+        ccdl_slots[s*RSD_TIMER_W+:RSD_TIMER_W],
+        ccdl_block[s*SLOTS+:SLOTS],
+        wtrl_slots[s*RSD_TIMER_W+:RSD_TIMER_W],
+        wtrl_block[s*SLOTS+:SLOTS],
+        wtrs_slots[s*RSD_TIMER_W+:RSD_TIMER_W],
+        wtrs_block[s*SLOTS+:SLOTS],
+        rtw_slots[s*RSD_TIMER_W+:RSD_TIMER_W],
+        rtw_block[s*SLOTS+:SLOTS]
+      } = limit_q[ROW_LIMIT_W+BASE+:COL_LIMIT_W/SLOTS];
+    end
+  endgenerate
+
+  assign limit_next = {col_limit_next, row_limit_next};
+
+  assign {
+    act_act_slots,
+    act_act_block,
+    pre_act_slots,
+    pre_act_block,
+    ras_slots,
+    ras_block,
+    rcd_slots,
+    rcd_block,
+    rfcpb_slots,
+    rfcpb_block,
+    rfcab_slots,
+    rfcab_block,
+    mrd_slots,
+    mrd_block,
+    xs_slots,
+    xs_block,
+    ckesr_slots,
+    ckesr_block,
+    rrds_slots,
+    rrds_block,
+    rrdl_slots,
+    rrdl_block,
+    rrefd_slots,
+    rrefd_block,
+    faw_slots
+  } = limit_q[ROW_LIMIT_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_q <= {LIMIT_W{1'b1}};
+    end else begin
+      limit_q <= limit_next;
+    end
+  end
+
+  // COLUMN LOADS PER SLOT
+  // The direction picks the limit of each slot before the bank decode, and
+  // a later slot never holds a timer for less than an earlier one, so two
+  // loads in one clock can be ORed.
+  wire [SLOTS*RSD_TIMER_W-1:0] col_pre_slots;
+  wire [SLOTS-1:0] col_pre_block;
+  wire [SLOTS*ACT_W-1:0] col_act_slots;
+  wire [SLOTS-1:0] col_act_block;
+
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_col_load
+      assign col_pre_slots[s*RSD_TIMER_W+:RSD_TIMER_W] = sc_col_write[s] ?
+          wrpre_slots[s*RSD_TIMER_W+:RSD_TIMER_W] : rtp_slots[s*RSD_TIMER_W+:RSD_TIMER_W];
+      assign col_pre_block[s] = sc_col_write[s] ? wrpre_block[s] : rtp_block[s];
+      assign col_act_slots[s*ACT_W+:ACT_W] = sc_col_write[s] ? wr_act_slots[s*ACT_W+:ACT_W] :
+          rd_act_slots[s*ACT_W+:ACT_W];
+      assign col_act_block[s] = sc_col_write[s] ? wr_act_block[s] : rd_act_block[s];
     end
   endgenerate
 
@@ -325,31 +475,15 @@ module rsd_bank #(
   // One timer holds every command back after REFab, MRS and SRX.
   wire block_load_valid;
   wire [RSD_TIMER_W-1:0] block_load_slots;
-  wire [SLOTS-1:0] block_load_block;
+  wire [SLOTS-1:0] block_load_hold;
   wire [SLOTS-1:0] block_ready;
   wire [SLOTS-1:0] channel_col_ready;
   wire channel_row_ready;
 
   assign block_load_valid = row_refab | row_mrs | row_srx;
-  assign block_load_slots = row_refab ? slots_left(
-      cfg_t_rfcab, 1'b0
-  ) : row_mrs ? slots_left(
-      cfg_t_mrd, 1'b0
-  ) : slots_left(
-      cfg_t_xs, 1'b0
-  );
-
-  generate
-    for (k = 0; k < SLOTS; k = k + 1) begin : g_block
-      assign block_load_block[k] = row_refab ? blocks(
-          cfg_t_rfcab, 1'b0, k[0]
-      ) : row_mrs ? blocks(
-          cfg_t_mrd, 1'b0, k[0]
-      ) : blocks(
-          cfg_t_xs, 1'b0, k[0]
-      );
-    end
-  endgenerate
+  assign block_load_slots = row_refab ? rfcab_slots : row_mrs ? mrd_slots : xs_slots;
+  assign block_load_hold = ({SLOTS{row_refab}} & rfcab_block) | ({SLOTS{row_mrs}} & mrd_block) |
+      ({SLOTS{row_srx}} & xs_block);
 
   rsd_bank_timer #(
       .TIMER_W(RSD_TIMER_W),
@@ -359,7 +493,7 @@ module rsd_bank #(
       .rst_n(rst_n),
       .load_valid(block_load_valid),
       .load_slots(block_load_slots),
-      .load_block(block_load_block),
+      .load_hold(block_load_hold),
       .count_next(block_count),
       .ready(block_ready)
   );
@@ -377,8 +511,8 @@ module rsd_bank #(
       .clk(clk),
       .rst_n(rst_n),
       .load_valid(row_sre),
-      .load_slots(slots_left(cfg_t_ckesr, 1'b0)),
-      .load_block(blocks(cfg_t_ckesr, 1'b0, 1'b0)),
+      .load_slots(ckesr_slots),
+      .load_hold(row_sre & ckesr_block),
       .count_next(ckesr_count),
       .ready(ckesr_ready)
   );
@@ -393,8 +527,8 @@ module rsd_bank #(
       .clk(clk),
       .rst_n(rst_n),
       .load_valid(row_act),
-      .load_slots(slots_left(cfg_t_rrds, 1'b0)),
-      .load_block(blocks(cfg_t_rrds, 1'b0, 1'b0)),
+      .load_slots(rrds_slots),
+      .load_hold(row_act & rrds_block),
       .count_next(rrds_count),
       .ready(rrds_ready)
   );
@@ -411,22 +545,38 @@ module rsd_bank #(
       .clk(clk),
       .rst_n(rst_n),
       .load_valid(row_refpb),
-      .load_slots(slots_left(cfg_t_rrefd, 1'b0)),
-      .load_block(blocks(cfg_t_rrefd, 1'b0, 1'b0)),
+      .load_slots(rrefd_slots),
+      .load_hold(row_refpb & rrefd_block),
       .count_next(rrefd_count),
       .ready(rrefd_ready)
   );
+
+  assign refpb_last = row_refpb ? row_bank_hit : refpb_last_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refpb_last_q <= {NUM_BANKS{1'b0}};
+    end else begin
+      refpb_last_q <= refpb_last;
+    end
+  end
 
   // READ TO WRITE AND SHORT WRITE TO READ
   // With two reads or two writes in one clock the slot-1 command sets the
   // later limit.
   wire rtw_load_slot;
   wire wtrs_load_slot;
+  wire [SLOTS-1:0] rtw_hold;
+  wire [SLOTS-1:0] wtrs_hold;
   wire [SLOTS-1:0] rtw_ready;
   wire [SLOTS-1:0] wtrs_ready;
 
-  assign rtw_load_slot  = col_rd[1];
+  assign rtw_load_slot = col_rd[1];
   assign wtrs_load_slot = col_wr[1];
+  assign rtw_hold = ({SLOTS{col_rd[0]}} & rtw_block[0+:SLOTS]) |
+      ({SLOTS{col_rd[1]}} & rtw_block[SLOTS+:SLOTS]);
+  assign wtrs_hold = ({SLOTS{col_wr[0]}} & wtrs_block[0+:SLOTS]) |
+      ({SLOTS{col_wr[1]}} & wtrs_block[SLOTS+:SLOTS]);
 
   rsd_bank_timer #(
       .TIMER_W(RSD_TIMER_W),
@@ -436,7 +586,7 @@ module rsd_bank #(
       .rst_n(rst_n),
       .load_valid(|col_rd),
       .load_slots(rtw_slots[rtw_load_slot*RSD_TIMER_W+:RSD_TIMER_W]),
-      .load_block(rtw_block[rtw_load_slot*SLOTS+:SLOTS]),
+      .load_hold(rtw_hold),
       .count_next(rtw_count),
       .ready(rtw_ready)
   );
@@ -449,7 +599,7 @@ module rsd_bank #(
       .rst_n(rst_n),
       .load_valid(|col_wr),
       .load_slots(wtrs_slots[wtrs_load_slot*RSD_TIMER_W+:RSD_TIMER_W]),
-      .load_block(wtrs_block[wtrs_load_slot*SLOTS+:SLOTS]),
+      .load_hold(wtrs_hold),
       .count_next(wtrs_count),
       .ready(wtrs_ready)
   );
@@ -471,7 +621,7 @@ module rsd_bank #(
         if (!rst_n) begin
           faw_q[f] <= {RSD_TIMER_W{1'b0}};
         end else if (row_act) begin
-          faw_q[f] <= (f == 0) ? slots_left(cfg_t_faw, 1'b0) : faw_aged[(f+FAW_ACTS-1)%FAW_ACTS];
+          faw_q[f] <= (f == 0) ? faw_slots : faw_aged[(f+FAW_ACTS-1)%FAW_ACTS];
         end else begin
           faw_q[f] <= faw_aged[f];
         end
@@ -488,21 +638,26 @@ module rsd_bank #(
   wire [BG_COUNT*SLOTS-1:0] bg_wtr_ready;
   wire [BG_COUNT-1:0] bg_rrd_ready;
 
-  genvar g;
   generate
     for (g = 0; g < BG_COUNT; g = g + 1) begin : g_bg
       wire [SLOTS-1:0] col_hit;
       wire [SLOTS-1:0] wr_hit;
       wire col_slot;
       wire wr_slot;
+      wire [SLOTS-1:0] col_hold;
+      wire [SLOTS-1:0] wr_hold;
 
       for (s = 0; s < SLOTS; s = s + 1) begin : g_hit
-        assign col_hit[s] = sc_col_valid[s] & (col_bg[s*RSD_BG_W+:RSD_BG_W] == g);
-        assign wr_hit[s]  = col_wr[s] & (col_bg[s*RSD_BG_W+:RSD_BG_W] == g);
+        assign col_hit[s] = col_bg_hit[s*BG_COUNT+g];
+        assign wr_hit[s]  = col_bg_hit[s*BG_COUNT+g] & sc_col_write[s];
       end
 
       assign col_slot = col_hit[1];
-      assign wr_slot  = wr_hit[1];
+      assign wr_slot = wr_hit[1];
+      assign col_hold = ({SLOTS{col_hit[0]}} & ccdl_block[0+:SLOTS]) |
+          ({SLOTS{col_hit[1]}} & ccdl_block[SLOTS+:SLOTS]);
+      assign wr_hold = ({SLOTS{wr_hit[0]}} & wtrl_block[0+:SLOTS]) |
+          ({SLOTS{wr_hit[1]}} & wtrl_block[SLOTS+:SLOTS]);
 
       rsd_bank_timer #(
           .TIMER_W(RSD_TIMER_W),
@@ -512,7 +667,7 @@ module rsd_bank #(
           .rst_n(rst_n),
           .load_valid(|col_hit),
           .load_slots(ccdl_slots[col_slot*RSD_TIMER_W+:RSD_TIMER_W]),
-          .load_block(ccdl_block[col_slot*SLOTS+:SLOTS]),
+          .load_hold(col_hold),
           .count_next(bg_col_count[g*RSD_TIMER_W+:RSD_TIMER_W]),
           .ready(bg_col_ready[g*SLOTS+:SLOTS])
       );
@@ -525,7 +680,7 @@ module rsd_bank #(
           .rst_n(rst_n),
           .load_valid(|wr_hit),
           .load_slots(wtrl_slots[wr_slot*RSD_TIMER_W+:RSD_TIMER_W]),
-          .load_block(wtrl_block[wr_slot*SLOTS+:SLOTS]),
+          .load_hold(wr_hold),
           .count_next(bg_wtr_count[g*RSD_TIMER_W+:RSD_TIMER_W]),
           .ready(bg_wtr_ready[g*SLOTS+:SLOTS])
       );
@@ -536,9 +691,9 @@ module rsd_bank #(
       ) u_rrd_timer (
           .clk(clk),
           .rst_n(rst_n),
-          .load_valid(row_act & (row_bg == g)),
-          .load_slots(slots_left(cfg_t_rrdl, 1'b0)),
-          .load_block(blocks(cfg_t_rrdl, 1'b0, 1'b0)),
+          .load_valid(row_act & row_bg_hit[g]),
+          .load_slots(rrdl_slots),
+          .load_hold(row_act & row_bg_hit[g] & rrdl_block),
           .count_next(bg_rrd_count[g*RSD_TIMER_W+:RSD_TIMER_W]),
           .ready(bg_rrd_ready[g])
       );
@@ -558,24 +713,19 @@ module rsd_bank #(
   assign rd_channel_ready  = channel_col_ready & wtrs_ready;
   assign wr_channel_ready  = channel_col_ready & rtw_ready;
 
-  genvar b;
   generate
     for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_bank
-      localparam [RSD_BANK_W-1:0] BANK = b;
       localparam integer BG = (b >> BG_LSB) % BG_COUNT;
 
       wire row_hit;
       wire [SLOTS-1:0] col_hit;
-      wire col_slot;
       wire [SLOTS-1:0] col_ready;
 
-      assign row_hit = sc_row_bank == BANK;
+      assign row_hit = row_bank_hit[b];
 
       for (s = 0; s < SLOTS; s = s + 1) begin : g_hit
-        assign col_hit[s] = sc_col_valid[s] & (sc_col_bank[s*RSD_BANK_W+:RSD_BANK_W] == BANK);
+        assign col_hit[s] = col_bank_hit[s*NUM_BANKS+b];
       end
-
-      assign col_slot = col_hit[1];
 
       rsd_bank_entry #(
           .ROW_W  (ROW_W),
@@ -588,10 +738,8 @@ module rsd_bank #(
           .cmd_pre(row_pre & row_hit),
           .cmd_prea(row_prea),
           .cmd_refpb(row_refpb & row_hit),
-          .cmd_col(|col_hit),
-          .cmd_col_write(sc_col_write[col_slot]),
-          .cmd_col_ap(sc_col_ap[col_slot]),
-          .cmd_col_slot(col_slot),
+          .cmd_col(col_hit),
+          .cmd_col_ap(sc_col_ap),
           .cmd_row(sc_row_row),
           .act_act_slots(act_act_slots),
           .act_act_block(act_act_block),
@@ -603,14 +751,10 @@ module rsd_bank #(
           .pre_act_block(pre_act_block),
           .rfcpb_slots(rfcpb_slots),
           .rfcpb_block(rfcpb_block),
-          .rtp_slots(rtp_slots),
-          .rtp_block(rtp_block),
-          .wrpre_slots(wrpre_slots),
-          .wrpre_block(wrpre_block),
-          .rd_act_slots(rd_act_slots),
-          .rd_act_block(rd_act_block),
-          .wr_act_slots(wr_act_slots),
-          .wr_act_block(wr_act_block),
+          .col_pre_slots(col_pre_slots),
+          .col_pre_block(col_pre_block),
+          .col_act_slots(col_act_slots),
+          .col_act_block(col_act_block),
           .open_next(bk_open[b]),
           .row_next(bk_row[b*ROW_W+:ROW_W]),
           .act_ready(bank_act_ready[b]),
@@ -621,7 +765,6 @@ module rsd_bank #(
 
       // FLAGS
       assign bank_idle[b] = ~bk_open[b] & bank_act_ready[b];
-      assign refpb_last[b] = row_refpb ? row_hit : refpb_last_q[b];
       assign bk_act_ok[b] = bank_idle[b] & act_channel_ready & bg_rrd_ready[BG] &
           (rrefd_ready | refpb_last[b]);
       assign bk_refpb_ok[b] = bank_idle[b] & channel_row_ready & (rrefd_ready | refpb_last[b]);
@@ -635,14 +778,6 @@ module rsd_bank #(
       end
     end
   endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      refpb_last_q <= {NUM_BANKS{1'b0}};
-    end else begin
-      refpb_last_q <= refpb_last;
-    end
-  end
 
   // ALL-BANK COMMANDS
   // PREA also waits for pending auto-precharges and running per-bank

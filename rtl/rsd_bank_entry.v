@@ -11,9 +11,7 @@ module rsd_bank_entry #(
     cmd_prea,
     cmd_refpb,
     cmd_col,
-    cmd_col_write,
     cmd_col_ap,
-    cmd_col_slot,
     cmd_row,
     act_act_slots,
     act_act_block,
@@ -25,14 +23,10 @@ module rsd_bank_entry #(
     pre_act_block,
     rfcpb_slots,
     rfcpb_block,
-    rtp_slots,
-    rtp_block,
-    wrpre_slots,
-    wrpre_block,
-    rd_act_slots,
-    rd_act_block,
-    wr_act_slots,
-    wr_act_block,
+    col_pre_slots,
+    col_pre_block,
+    col_act_slots,
+    col_act_block,
     open_next,
     row_next,
     act_ready,
@@ -51,10 +45,8 @@ module rsd_bank_entry #(
   input wire cmd_pre;
   input wire cmd_prea;
   input wire cmd_refpb;
-  input wire cmd_col;
-  input wire cmd_col_write;
-  input wire cmd_col_ap;
-  input wire cmd_col_slot;
+  input wire [SLOTS-1:0] cmd_col;  // [slot]
+  input wire [SLOTS-1:0] cmd_col_ap;  // every slot, whatever its bank
   input wire [ROW_W-1:0] cmd_row;
 
   // LOAD VALUES SHARED BY ALL BANKS
@@ -68,14 +60,10 @@ module rsd_bank_entry #(
   input wire pre_act_block;
   input wire [TIMER_W-1:0] rfcpb_slots;
   input wire rfcpb_block;
-  input wire [SLOTS*TIMER_W-1:0] rtp_slots;  // [slot]
-  input wire [SLOTS-1:0] rtp_block;
-  input wire [SLOTS*TIMER_W-1:0] wrpre_slots;
-  input wire [SLOTS-1:0] wrpre_block;
-  input wire [SLOTS*ACT_W-1:0] rd_act_slots;  // through tRTP and tRP
-  input wire [SLOTS-1:0] rd_act_block;
-  input wire [SLOTS*ACT_W-1:0] wr_act_slots;  // through write to precharge and tRP
-  input wire [SLOTS-1:0] wr_act_block;
+  input wire [SLOTS*TIMER_W-1:0] col_pre_slots;  // [slot], tRTP or write to PRE
+  input wire [SLOTS-1:0] col_pre_block;
+  input wire [SLOTS*ACT_W-1:0] col_act_slots;  // [slot], through the precharge and tRP
+  input wire [SLOTS-1:0] col_act_block;
 
   // STATE AFTER THIS CLOCK
   output wire open_next;
@@ -91,20 +79,18 @@ module rsd_bank_entry #(
 
   wire close;
   wire pre_any;
-  wire [TIMER_W-1:0] col_pre_slots;
-  wire col_pre_block;
+  wire col_any;
+  wire col_slot;
 
   wire pre_load_valid;
   wire [TIMER_W-1:0] pre_load_slots;
-  wire pre_load_block;
+  wire pre_load_hold;
 
   wire precharge_start;
   reg unknown_q;  // no ACT, PRE, PREA or REFpb since reset
   wire act_load_valid;
   wire [ACT_W-1:0] act_load_slots;
-  wire act_load_block;
-  wire [ACT_W-1:0] col_act_slots;
-  wire col_act_block;
+  wire act_load_hold;
   wire [ACT_W-1:0] rfcpb_act_slots;
   // No timer count feeds another timer.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -114,18 +100,19 @@ module rsd_bank_entry #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ROW STATE
+  // The scheduler never sends two commands to one bank in a clock, so the
+  // hold bits below are ORed over the commands instead of taken in priority.
+  assign col_any = |cmd_col;
+  assign col_slot = cmd_col[1];
   assign pre_any = cmd_pre | (cmd_prea & open_q);
-  assign close = pre_any | (cmd_col & cmd_col_ap);
+  assign close = pre_any | (|(cmd_col & cmd_col_ap));
   assign open_next = cmd_act | (open_q & ~close);
   assign row_next = cmd_act ? cmd_row : row_q;
 
   // PRECHARGE TIMER
-  assign col_pre_slots = cmd_col_write ? wrpre_slots[cmd_col_slot*TIMER_W+:TIMER_W] :
-      rtp_slots[cmd_col_slot*TIMER_W+:TIMER_W];
-  assign col_pre_block = cmd_col_write ? wrpre_block[cmd_col_slot] : rtp_block[cmd_col_slot];
-  assign pre_load_valid = cmd_act | cmd_col;
-  assign pre_load_slots = cmd_act ? ras_slots : col_pre_slots;
-  assign pre_load_block = cmd_act ? ras_block : col_pre_block;
+  assign pre_load_valid = cmd_act | col_any;
+  assign pre_load_slots = cmd_act ? ras_slots : col_pre_slots[col_slot*TIMER_W+:TIMER_W];
+  assign pre_load_hold = (cmd_act & ras_block) | (|(cmd_col & col_pre_block));
 
   rsd_bank_timer #(
       .TIMER_W(TIMER_W),
@@ -135,7 +122,7 @@ module rsd_bank_entry #(
       .rst_n(rst_n),
       .load_valid(pre_load_valid),
       .load_slots(pre_load_slots),
-      .load_block(pre_load_block),
+      .load_hold(pre_load_hold),
       .count_next(pre_count_next),
       .ready(pre_ready)
   );
@@ -145,19 +132,16 @@ module rsd_bank_entry #(
   // loads tRAS plus tRP beside tRC, so the start of an auto-precharge is
   // never rounded on its own. A load while the row stays open is harmless
   // because a later PRE must wait out the same limit less tRP.
-  assign col_act_slots = cmd_col_write ? wr_act_slots[cmd_col_slot*ACT_W+:ACT_W] :
-      rd_act_slots[cmd_col_slot*ACT_W+:ACT_W];
-  assign col_act_block = cmd_col_write ? wr_act_block[cmd_col_slot] : rd_act_block[cmd_col_slot];
   assign rfcpb_act_slots = {{(ACT_W - TIMER_W) {1'b0}}, rfcpb_slots};
 
   // After a reset the DRAM can still hold a bank open that the controller takes as closed, so
   // a PREA starts tRP on a bank that no command has touched since the reset.
   assign precharge_start = pre_any | (cmd_prea & unknown_q);
-  assign act_load_valid = cmd_act | precharge_start | cmd_refpb | cmd_col;
+  assign act_load_valid = cmd_act | precharge_start | cmd_refpb | col_any;
   assign act_load_slots = cmd_act ? act_act_slots : precharge_start ? pre_act_slots :
-      cmd_refpb ? rfcpb_act_slots : col_act_slots;
-  assign act_load_block = cmd_act ? act_act_block : precharge_start ? pre_act_block :
-      cmd_refpb ? rfcpb_block : col_act_block;
+      cmd_refpb ? rfcpb_act_slots : col_act_slots[col_slot*ACT_W+:ACT_W];
+  assign act_load_hold = (cmd_act & act_act_block) | (precharge_start & pre_act_block) |
+      (cmd_refpb & rfcpb_block) | (|(cmd_col & col_act_block));
 
   rsd_bank_timer #(
       .TIMER_W(ACT_W),
@@ -167,7 +151,7 @@ module rsd_bank_entry #(
       .rst_n(rst_n),
       .load_valid(act_load_valid),
       .load_slots(act_load_slots),
-      .load_block(act_load_block),
+      .load_hold(act_load_hold),
       .count_next(act_count_next),
       .ready(act_ready)
   );
@@ -181,7 +165,7 @@ module rsd_bank_entry #(
       .rst_n(rst_n),
       .load_valid(cmd_act),
       .load_slots(rcd_slots),
-      .load_block(rcd_block),
+      .load_hold({SLOTS{cmd_act}} & rcd_block),
       .count_next(rcd_count_next),
       .ready(col_ready)
   );

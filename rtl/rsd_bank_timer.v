@@ -7,7 +7,7 @@ module rsd_bank_timer #(
     rst_n,
     load_valid,
     load_slots,
-    load_block,
+    load_hold,
     count_next,
     ready
 );
@@ -18,7 +18,7 @@ module rsd_bank_timer #(
   // NEW CONSTRAINT FROM THIS CLOCK
   input wire load_valid;
   input wire [TIMER_W-1:0] load_slots;  // from slot 0 of the next clock
-  input wire [READY_SLOTS-1:0] load_block;  // [k] = load_slots > k
+  input wire [READY_SLOTS-1:0] load_hold;  // [k] = load_valid & (load_slots > k)
 
   output wire [TIMER_W-1:0] count_next;
   output wire [READY_SLOTS-1:0] ready;  // [k] = count_next <= k
@@ -34,12 +34,12 @@ module rsd_bank_timer #(
   assign count_load = load_valid ? load_slots : {TIMER_W{1'b0}};
   assign count_next = (count_load > count_aged) ? count_load : count_aged;
 
-  // The flags use the aged register and the precomputed block bits, so no
-  // compare sits behind the command decode.
+  // The flags use the aged register and the hold bits, which the caller
+  // forms from registered limits, so no compare sits behind the decode.
   genvar k;
   generate
     for (k = 0; k < READY_SLOTS; k = k + 1) begin : g_ready
-      assign ready[k] = (count_q <= SLOTS_PER_CLOCK + k) & ~(load_valid & load_block[k]);
+      assign ready[k] = (count_q <= SLOTS_PER_CLOCK + k) & ~load_hold[k];
     end
   endgenerate
 

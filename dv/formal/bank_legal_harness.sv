@@ -345,9 +345,8 @@ module bank_legal_harness #(
                              u_props.need_rd2wr));
       l_wtrs : assert (covers(u_bank.u_wtrs_timer.count_q, u_props.age_wr_any_q,
                               u_props.need_wr2rds));
-      l_rd_act : assert (u_bank.rd_act_q >= limit[8] + limit[1]);
-      l_wr_act : assert (u_bank.wr_act_q >= limit[12] + limit[1]);
-      l_act_act : assert (u_bank.act_act_q >= limit[3] && u_bank.act_act_q >= limit[2] + limit[1]);
+      // The reset value of the limits, never early, lasts one clock.
+      l_limit : assert (u_bank.limit_q == u_bank.limit_next || u_bank.limit_q == '1);
       l_refpb_last : assert (refpb_last_onehot0 == '0);
     end
   end
