@@ -470,6 +470,15 @@ module rsd_bank #(
   wire [BG_COUNT*RSD_TIMER_W-1:0] bg_col_count;
   wire [BG_COUNT*RSD_TIMER_W-1:0] bg_wtr_count;
   wire [BG_COUNT*RSD_TIMER_W-1:0] bg_rrd_count;
+  wire [SLOTS-1:0] block_ready_aged;
+  wire ckesr_ready_aged;
+  wire rrds_ready_aged;
+  wire rrefd_ready_aged;
+  wire [SLOTS-1:0] rtw_ready_aged;
+  wire [SLOTS-1:0] wtrs_ready_aged;
+  wire [BG_COUNT*SLOTS-1:0] bg_col_ready_aged;
+  wire [BG_COUNT*SLOTS-1:0] bg_wtr_ready_aged;
+  wire [BG_COUNT-1:0] bg_rrd_ready_aged;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // One timer holds every command back after REFab, MRS and SRX.
@@ -495,6 +504,7 @@ module rsd_bank #(
       .load_slots(block_load_slots),
       .load_hold(block_load_hold),
       .count_next(block_count),
+      .ready_aged(block_ready_aged),
       .ready(block_ready)
   );
 
@@ -514,6 +524,7 @@ module rsd_bank #(
       .load_slots(ckesr_slots),
       .load_hold(row_sre & ckesr_block),
       .count_next(ckesr_count),
+      .ready_aged(ckesr_ready_aged),
       .ready(ckesr_ready)
   );
 
@@ -530,6 +541,7 @@ module rsd_bank #(
       .load_slots(rrds_slots),
       .load_hold(row_act & rrds_block),
       .count_next(rrds_count),
+      .ready_aged(rrds_ready_aged),
       .ready(rrds_ready)
   );
 
@@ -548,6 +560,7 @@ module rsd_bank #(
       .load_slots(rrefd_slots),
       .load_hold(row_refpb & rrefd_block),
       .count_next(rrefd_count),
+      .ready_aged(rrefd_ready_aged),
       .ready(rrefd_ready)
   );
 
@@ -588,6 +601,7 @@ module rsd_bank #(
       .load_slots(rtw_slots[rtw_load_slot*RSD_TIMER_W+:RSD_TIMER_W]),
       .load_hold(rtw_hold),
       .count_next(rtw_count),
+      .ready_aged(rtw_ready_aged),
       .ready(rtw_ready)
   );
 
@@ -601,6 +615,7 @@ module rsd_bank #(
       .load_slots(wtrs_slots[wtrs_load_slot*RSD_TIMER_W+:RSD_TIMER_W]),
       .load_hold(wtrs_hold),
       .count_next(wtrs_count),
+      .ready_aged(wtrs_ready_aged),
       .ready(wtrs_ready)
   );
 
@@ -669,6 +684,7 @@ module rsd_bank #(
           .load_slots(ccdl_slots[col_slot*RSD_TIMER_W+:RSD_TIMER_W]),
           .load_hold(col_hold),
           .count_next(bg_col_count[g*RSD_TIMER_W+:RSD_TIMER_W]),
+          .ready_aged(bg_col_ready_aged[g*SLOTS+:SLOTS]),
           .ready(bg_col_ready[g*SLOTS+:SLOTS])
       );
 
@@ -682,6 +698,7 @@ module rsd_bank #(
           .load_slots(wtrl_slots[wr_slot*RSD_TIMER_W+:RSD_TIMER_W]),
           .load_hold(wr_hold),
           .count_next(bg_wtr_count[g*RSD_TIMER_W+:RSD_TIMER_W]),
+          .ready_aged(bg_wtr_ready_aged[g*SLOTS+:SLOTS]),
           .ready(bg_wtr_ready[g*SLOTS+:SLOTS])
       );
 
@@ -695,6 +712,7 @@ module rsd_bank #(
           .load_slots(rrdl_slots),
           .load_hold(row_act & row_bg_hit[g] & rrdl_block),
           .count_next(bg_rrd_count[g*RSD_TIMER_W+:RSD_TIMER_W]),
+          .ready_aged(bg_rrd_ready_aged[g]),
           .ready(bg_rrd_ready[g])
       );
     end
@@ -703,8 +721,11 @@ module rsd_bank #(
   // BANKS
   wire [NUM_BANKS-1:0] bank_act_ready;
   wire [NUM_BANKS-1:0] bank_pre_ready;
-  wire [NUM_BANKS-1:0] bank_refresh_busy;
   wire [NUM_BANKS-1:0] bank_idle;
+  wire [NUM_BANKS-1:0] bank_idle_aged;
+  wire [NUM_BANKS-1:0] bank_pre_ready_aged;
+  wire [NUM_BANKS-1:0] bank_refresh_aged;
+  wire [NUM_BANKS-1:0] bank_unknown;
   wire act_channel_ready;
   wire [SLOTS-1:0] rd_channel_ready;
   wire [SLOTS-1:0] wr_channel_ready;
@@ -760,7 +781,10 @@ module rsd_bank #(
           .act_ready(bank_act_ready[b]),
           .pre_ready(bank_pre_ready[b]),
           .col_ready(col_ready),
-          .refresh_busy(bank_refresh_busy[b])
+          .idle_aged(bank_idle_aged[b]),
+          .pre_ready_aged(bank_pre_ready_aged[b]),
+          .refresh_aged(bank_refresh_aged[b]),
+          .unknown(bank_unknown[b])
       );
 
       // FLAGS
@@ -780,12 +804,43 @@ module rsd_bank #(
   endgenerate
 
   // ALL-BANK COMMANDS
+  // These reduce over every bank, so they take the registered state of the
+  // banks and remove what a command of this clock changes, with no bank
+  // decode in front of the reduction. A bank that a command closes is held
+  // by the reopen floor, so it is never idle in the next clock.
+  localparam [RSD_BANK_W:0] BANK_LIMIT = NUM_BANKS[RSD_BANK_W:0];
+
+  wire row_in_range;
+  wire [SLOTS-1:0] col_in_range;
+  wire all_idle;
+  wire all_pre_ready;
+  wire no_refresh;
+
+  assign row_in_range = {1'b0, sc_row_bank} < BANK_LIMIT;
+
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_col_range
+      assign col_in_range[s] = {1'b0, sc_col_bank[s*RSD_BANK_W+:RSD_BANK_W]} < BANK_LIMIT;
+    end
+  endgenerate
+
+  assign all_idle = (&bank_idle_aged) & ~(row_act & row_in_range) &
+      ~(row_pre & row_in_range & pre_act_block) & ~(row_prea & (|bank_unknown) & pre_act_block) &
+      ~(row_refpb & row_in_range & rfcpb_block) &
+      ~(|(sc_col_valid & col_in_range & col_act_block));
+  assign all_pre_ready = (&bank_pre_ready_aged) & ~(row_act & row_in_range & ras_block) &
+      ~(|(sc_col_valid & col_in_range & col_pre_block));
+
+  // A bank that is still refreshing takes no command in this clock, so only
+  // a new REFpb can start another refresh.
+  assign no_refresh = ~(|bank_refresh_aged) & ~(row_refpb & row_in_range & rfcpb_block);
+
   // PREA also waits for pending auto-precharges and running per-bank
   // refreshes, because it would cut either short.
-  assign bk_prea_ok  = channel_row_ready & (&(bank_pre_ready & ~bank_refresh_busy));
-  assign bk_refab_ok = channel_row_ready & (&bank_idle);
-  assign bk_mrs_ok   = channel_row_ready & (&bank_idle);
-  assign bk_sre_ok   = channel_row_ready & (&bank_idle);
-  assign bk_srx_ok   = in_sr_next & block_ready[0] & ckesr_ready;
+  assign bk_prea_ok = channel_row_ready & all_pre_ready & no_refresh;
+  assign bk_refab_ok = channel_row_ready & all_idle;
+  assign bk_mrs_ok = channel_row_ready & all_idle;
+  assign bk_sre_ok = channel_row_ready & all_idle;
+  assign bk_srx_ok = in_sr_next & block_ready[0] & ckesr_ready;
 
 endmodule

@@ -32,7 +32,10 @@ module rsd_bank_entry #(
     act_ready,
     pre_ready,
     col_ready,
-    refresh_busy
+    idle_aged,
+    pre_ready_aged,
+    refresh_aged,
+    unknown
 );
 
   localparam integer SLOTS = 2;
@@ -71,7 +74,12 @@ module rsd_bank_entry #(
   output wire act_ready;  // ACT and REFpb timing
   output wire pre_ready;  // PRE timing, or internal precharge done
   output wire [SLOTS-1:0] col_ready;  // tRCD per slot
-  output wire refresh_busy;
+
+  // THE SAME FROM REGISTERS ALONE, FOR A BANK NO COMMAND TOUCHES
+  output wire idle_aged;
+  output wire pre_ready_aged;
+  output wire refresh_aged;  // a REFpb still runs
+  output wire unknown;  // no ACT, PRE, PREA or REFpb since reset
 
   reg open_q;
   reg [ROW_W-1:0] row_q;
@@ -87,13 +95,16 @@ module rsd_bank_entry #(
   wire pre_load_hold;
 
   wire precharge_start;
-  reg unknown_q;  // no ACT, PRE, PREA or REFpb since reset
+  reg unknown_q;
+  wire refresh_busy;
+  wire act_ready_aged;
   wire act_load_valid;
   wire [ACT_W-1:0] act_load_slots;
   wire act_load_hold;
   wire [ACT_W-1:0] rfcpb_act_slots;
   // No timer count feeds another timer.
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [SLOTS-1:0] rcd_ready_aged;
   wire [TIMER_W-1:0] pre_count_next;
   wire [ACT_W-1:0] act_count_next;
   wire [TIMER_W-1:0] rcd_count_next;
@@ -124,6 +135,7 @@ module rsd_bank_entry #(
       .load_slots(pre_load_slots),
       .load_hold(pre_load_hold),
       .count_next(pre_count_next),
+      .ready_aged(pre_ready_aged),
       .ready(pre_ready)
   );
 
@@ -153,6 +165,7 @@ module rsd_bank_entry #(
       .load_slots(act_load_slots),
       .load_hold(act_load_hold),
       .count_next(act_count_next),
+      .ready_aged(act_ready_aged),
       .ready(act_ready)
   );
 
@@ -167,11 +180,16 @@ module rsd_bank_entry #(
       .load_slots(rcd_slots),
       .load_hold({SLOTS{cmd_act}} & rcd_block),
       .count_next(rcd_count_next),
+      .ready_aged(rcd_ready_aged),
       .ready(col_ready)
   );
 
   // REFRESH IN PROGRESS
   assign refresh_busy = (cmd_refpb | refresh_q) & ~act_ready;
+
+  assign idle_aged = ~open_q & act_ready_aged;
+  assign refresh_aged = refresh_q & ~act_ready_aged;
+  assign unknown = unknown_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

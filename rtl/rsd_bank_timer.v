@@ -9,6 +9,7 @@ module rsd_bank_timer #(
     load_slots,
     load_hold,
     count_next,
+    ready_aged,
     ready
 );
 
@@ -21,6 +22,7 @@ module rsd_bank_timer #(
   input wire [READY_SLOTS-1:0] load_hold;  // [k] = load_valid & (load_slots > k)
 
   output wire [TIMER_W-1:0] count_next;
+  output wire [READY_SLOTS-1:0] ready_aged;  // [k] = ready if nothing loads in this clock
   output wire [READY_SLOTS-1:0] ready;  // [k] = count_next <= k
 
   localparam [TIMER_W-1:0] SLOTS_PER_CLOCK = 2;
@@ -39,7 +41,8 @@ module rsd_bank_timer #(
   genvar k;
   generate
     for (k = 0; k < READY_SLOTS; k = k + 1) begin : g_ready
-      assign ready[k] = (count_q <= SLOTS_PER_CLOCK + k) & ~load_hold[k];
+      assign ready_aged[k] = count_q <= SLOTS_PER_CLOCK + k;
+      assign ready[k] = ready_aged[k] & ~load_hold[k];
     end
   endgenerate
 
