@@ -47,6 +47,12 @@ rsd_bank and rsd_rq take them in the same clock.
   positions. ACT, REFpb, REFab, MRS, SRE and SRX need their banks closed and a column needs its bank open, so
   the flags of one clock never allow both. A PRE or PREA that meets a column of its clock is cancelled and
   waits. A forced one never meets a column, because the forced hold keeps the columns off its banks.
+- The flags are a few gates deep behind the port registers. The load value and hold bits of every timer class
+  depend on the timing registers alone, which are locked from INIT_START, so rsd_bank keeps them in one
+  register that resets to the longest count. The bank and group of each port command are decoded once. The
+  PREA, REFab, MRS and SRE flags reduce the registered state of every bank and are cleared by the command
+  types of the clock, with no bank decode in front of the reduction. That is exact because a bank that a
+  command closes is held by the six-slot reopen floor, and a bank that is still refreshing takes no command.
 - rsd_rq clears the pending bit of a granted column in the clock it is on the port, and stage 1 of the
   scheduler registers it one clock later. A candidate can therefore be two clocks stale, and stage 3 skips any
   candidate that matches the grants of the two previous clocks.

@@ -167,24 +167,26 @@ module rsd_bank #(
   wire row_mrs;
   wire row_sre;
   wire row_srx;
+  wire [RSD_BG_W-1:0] row_bg;
   wire [BG_COUNT-1:0] row_bg_hit;
   wire [NUM_BANKS-1:0] row_bank_hit;
 
-  assign row_act   = sc_row_valid & (sc_row_cmd == RSD_CMD_ACT);
-  assign row_pre   = sc_row_valid & (sc_row_cmd == RSD_CMD_PRE);
-  assign row_prea  = sc_row_valid & (sc_row_cmd == RSD_CMD_PREA);
+  assign row_act = sc_row_valid & (sc_row_cmd == RSD_CMD_ACT);
+  assign row_pre = sc_row_valid & (sc_row_cmd == RSD_CMD_PRE);
+  assign row_prea = sc_row_valid & (sc_row_cmd == RSD_CMD_PREA);
   assign row_refpb = sc_row_valid & (sc_row_cmd == RSD_CMD_REFPB);
   assign row_refab = sc_row_valid & (sc_row_cmd == RSD_CMD_REFAB);
-  assign row_mrs   = sc_row_valid & (sc_row_cmd == RSD_CMD_MRS);
-  assign row_sre   = sc_row_valid & (sc_row_cmd == RSD_CMD_SRE);
-  assign row_srx   = sc_row_valid & (sc_row_cmd == RSD_CMD_SRX);
+  assign row_mrs = sc_row_valid & (sc_row_cmd == RSD_CMD_MRS);
+  assign row_sre = sc_row_valid & (sc_row_cmd == RSD_CMD_SRE);
+  assign row_srx = sc_row_valid & (sc_row_cmd == RSD_CMD_SRX);
+  assign row_bg = sc_row_bank[BG_LSB+:RSD_BG_W];
 
   genvar s;
   genvar g;
   genvar b;
   generate
     for (g = 0; g < BG_COUNT; g = g + 1) begin : g_row_bg
-      assign row_bg_hit[g] = sc_row_bank[BG_LSB+:RSD_BG_W] == g;
+      assign row_bg_hit[g] = row_bg == g;
     end
 
     for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_row_bank

@@ -127,7 +127,6 @@ module rsd_slot_monitor #(
     input logic [3:0] sc_col_pos,
     input logic [NUM_BANKS-1:0] bk_open,
     input logic [NUM_BANKS*ROW_W-1:0] bk_row,
-    input logic [NUM_BANKS-1:0] bank_refresh_busy,
     input logic [NUM_BANKS-1:0] bank_act_ready,
     input logic [1:0] channel_col_ready,
     input logic [1:0] wtrs_ready,
@@ -167,12 +166,14 @@ module rsd_slot_monitor #(
     for (int i = 0; i + 7 <= path.len(); i++) if (path.substr(i, i + 6) == "g_pc[1]") pc_index = 1;
   end
 
-  // tRCD per bank and slot, inside the bank timers
+  // tRCD per bank and slot, and running refreshes, inside the bank entries
   logic [2*NUM_BANKS-1:0] rcd_ready;
+  logic [NUM_BANKS-1:0] bank_refresh_busy;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_rcd
     assign rcd_ready[b]           = u_bank.g_bank[b].col_ready[0];
     assign rcd_ready[NUM_BANKS+b] = u_bank.g_bank[b].col_ready[1];
+    assign bank_refresh_busy[b]   = u_bank.g_bank[b].u_entry.refresh_busy;
   end
 
   // BANK STATE OF THIS CLOCK
@@ -374,7 +375,6 @@ bind rsd_pc rsd_slot_monitor #(
     .sc_col_pos       (sc_col_pos),
     .bk_open          (bk_open),
     .bk_row           (bk_row),
-    .bank_refresh_busy(u_bank.bank_refresh_busy),
     .bank_act_ready   (u_bank.bank_act_ready),
     .channel_col_ready(u_bank.channel_col_ready),
     .wtrs_ready       (u_bank.wtrs_ready),
