@@ -116,10 +116,21 @@ Checkers and monitors in every top-level run
 --------------------------------------------
 
 - rsd_age_checker measures the wait of every chunk from the block's ports alone, with its own copy of the
-  AGE_CAP, tXS, tRFCpb and hash-mask registers taken from the APB writes, and fails a run in which a wait
-  reaches a cap of at least S. It counts clocks as the age cap section specifies, leaving out update clocks
-  and each PC's self-refresh from the clock after SRE to the SRX clock plus tXS. An entry that waits through
-  a clock with a lower cap is left out, because registers sets a cap of 16 on purpose to raise the error bit.
+  timing, AGE_CAP, UPDATE_INTERVAL and hash-mask registers and of INIT_START, taken from the APB writes. It
+  counts clocks as the age cap section specifies, leaving out update clocks and each PC's self-refresh from
+  the clock after SRE to the SRX clock plus tXS. Its C model works out S and G from its register copy and
+  QUEUE_DEPTH, term by term as the age cap section gives them, and decides in every clock whether the
+  registers give a bound (AGE_CAP at least S, a tick count of up to 32 that closes the sum, UPDATE_INTERVAL
+  zero or at least S, and G at most 30). A run fails when a wait reaches the cap. A wait that runs through a
+  clock without a bound, from its earliest acceptance to its end, is left out and counted as exempt, because
+  the specification promises nothing for it (registers sets a cap of 16 on purpose to raise the error bits).
+
+  The checker also compares ERROR.AGE_BOUND in the read data of every ERROR read that a test makes with its
+  own decision. The bit must read as set once a setting without a bound has stood for 4 clocks from INIT_START
+  on and since the last reset or write that cleared it, and must read as clear when no such setting stood
+  within 4 clocks before that clear. For 40 clocks after a timing write either value is accepted, because S
+  may still follow the old registers. The checker prints S, the clocks without a bound and the ERROR reads it
+  checked.
 
   The port does not show when a chunk enters its PC queue, and the AXI handshake can come long before it
   when the queue is full, so a wait measured from the handshake can pass the cap in a correct design. The

@@ -39,6 +39,7 @@ module rsd_age_checker #(
     input logic [11:0] paddr,
     input logic [31:0] pwdata,
     input logic [3:0] pstrb,
+    input logic [31:0] prdata,
     input logic pready,
     input logic pslverr,
 
@@ -76,6 +77,10 @@ module rsd_age_checker #(
     input int offset,
     input int data,
     input int strb
+  );
+  import "DPI-C" function void rsd_age_apb_read(
+    input int offset,
+    input int data
   );
   import "DPI-C" function void rsd_age_clock(
     input longint clock,
@@ -140,6 +145,9 @@ module rsd_age_checker #(
   import "DPI-C" function longint rsd_age_by_copy(input int pc);
   import "DPI-C" function longint rsd_age_exempted();
   import "DPI-C" function int rsd_age_cap();
+  import "DPI-C" function longint rsd_age_service_time();
+  import "DPI-C" function longint rsd_age_no_bound_clocks();
+  import "DPI-C" function longint rsd_age_bound_reads();
 
   localparam int NUM_PC = 2;
   localparam int NUM_PORTS = 4;
@@ -171,6 +179,7 @@ module rsd_age_checker #(
         if (row_valid[pc])
           rsd_age_row(pc, int'(row_cmd[pc*3+:3]), bank_of(row_sid[pc*2+:2], row_bg[pc*2+:2], row_ba[pc*2+:2]),
                       int'(row_row[pc*ROW_W+:ROW_W]));
+      if (psel && penable && pready && !pwrite && !pslverr) rsd_age_apb_read(int'(paddr), prdata);
       if (psel && penable && pready && pwrite && !pslverr) rsd_age_apb_write(int'(paddr), pwdata, int'(pstrb));
       if (awvalid && awready) rsd_age_aw(awaddr, int'(awlen), int'(awsize), int'(awburst));
       if (wvalid && wready) rsd_age_w(wdata, wstrb, int'(wlast));
@@ -199,6 +208,8 @@ module rsd_age_checker #(
       $display("MEASURE age PC%0d wait_max read %0d write %0d served read %0d write %0d by copy %0d cap %0d", pc,
                rsd_age_wait_max(pc, 0), rsd_age_wait_max(pc, 1), rsd_age_served(pc, 0), rsd_age_served(pc, 1),
                rsd_age_by_copy(pc), rsd_age_cap());
+    $display("MEASURE age service_time %0d no_bound_clocks %0d error_reads %0d", rsd_age_service_time(),
+             rsd_age_no_bound_clocks(), rsd_age_bound_reads());
     $display("MEASURE age exempt %0d violations %0d", rsd_age_exempted(), violations);
   end
 
@@ -243,6 +254,7 @@ bind rsd_hbmc rsd_age_checker #(
     .paddr(s_apb_paddr),
     .pwdata(s_apb_pwdata),
     .pstrb(s_apb_pstrb),
+    .prdata(s_apb_prdata),
     .pready(s_apb_pready),
     .pslverr(s_apb_pslverr),
     .row_valid(phy_row_valid),

@@ -14,17 +14,23 @@
 #define COLS 4
 #define COL_BYTES 32
 #define BLOCK_BYTES 128
-#define SERVICE_TIME 3000  // S, in counted clocks
 #define AGE_CAP_RESET 4096u
 #define AGE_CAP_FIELD 0x3fffu
-#define T_XS_RESET 288u
+#define UPDATE_INTERVAL_FIELD 0xffffffu
+#define ERROR_AGE_BOUND 4
+#define WINDOW 32          // M, a read/write window with its switch
+#define WINDOW_REACH 30    // clocks of a window left for one chunk
+#define UPDATE_QUIESCE 96  // one controller-update quiesce
+#define TICKS_MAX 32       // largest tick count that may close the sum of S
+#define PRECHARGE_MIN 6    // slots after a bank closes
+#define SERVICE_READY 40   // clocks from the last timing write to a valid S
+#define BOUND_SLACK 4      // clocks ERROR.AGE_BOUND may lag its setting
 #define WR_DATA_DELAY 2
 #define BURST_FIXED 0
 #define BURST_WRAP 2
 #define CMD_ACT 0
 #define CMD_REFPB 3
 #define NUM_BANK_SLOTS 64
-#define T_RFCPB_RESET 128u
 #define CMD_SRE 6
 #define CMD_SRX 7
 #define NONE UINT32_MAX
@@ -32,6 +38,8 @@
 #define SCAN_BACK 256
 
 static const uint32_t mask_reset[5] = {0x0421, 0x0842, 0x1084, 0x2108, 0x4210};
+static const uint32_t timing_reset[RSD_NUM_TIMINGS] = {12, 12, 25, 36, 2,   4,   12, 2,   4,  10,
+                                                       7,  11, 18, 128, 280, 7, 288, 12, 12, 3120};
 
 // GROWABLE ARRAYS
 #define GROW(array, count, capacity)                                          \
@@ -149,10 +157,23 @@ static struct {
 
   // register shadow
   uint32_t mask[5];
-  uint32_t t_xs;
-  uint32_t t_rfcpb;
+  uint32_t timing[RSD_NUM_TIMINGS];
   uint32_t age_cap;
-  uint64_t low_cap_clock;  // last clock with a cap below S, plus one
+  uint32_t update_interval;
+  int init_started;
+
+  // age bound
+  int service_stale;             // S to be worked out again
+  int64_t service_time;          // S, or -1 when no tick count closes the sum
+  int64_t window_chunk;          // G
+  int no_bound;                  // the registers give no bound in this clock
+  uint64_t no_bound_clock;       // last clock without a bound, plus one
+  uint64_t no_bound_clocks;      // clocks without a bound
+  uint64_t no_bound_run;         // first clock of the current run without a bound, plus one
+  uint64_t error_clock;          // last clock, plus one, in which AGE_BOUND may be set
+  uint64_t clear_clock;          // last reset or W1C of AGE_BOUND
+  uint64_t timing_clock;         // last timing write
+  uint64_t bound_reads;          // ERROR reads checked
 
   // counted clocks
   uint64_t clock;
@@ -436,9 +457,9 @@ static uint64_t accept_bound(uint32_t id) {
   return bound;
 }
 
-// The bound holds only for a cap of at least S. A request that waits through a clock with a lower cap is left
-// out, because a test may set a short cap on purpose to raise the error bit.
-static int exempt(const request_t *r) { return a.low_cap_clock > r->start_clock; }
+// A measured wait that runs through a clock in which the registers give no bound is left out, because the
+// specification promises nothing for it.
+static int exempt(uint64_t accept) { return a.no_bound_clock > accept; }
 
 static void request_done(uint32_t id, uint64_t end_clock, uint64_t end_count, int by_port, const char *how) {
   request_t *r = &a.requests[id];
@@ -457,7 +478,7 @@ static void request_done(uint32_t id, uint64_t end_clock, uint64_t end_count, in
     bank->queued[bank->num_queued].start = accept;
     bank->queued[bank->num_queued++].end = end_clock + 1;
   }
-  if (exempt(r)) {
+  if (exempt(accept)) {
     a.exempted++;
     return;
   }
@@ -634,6 +655,7 @@ void rsd_age_reset(void) {
   uint64_t count[NUM_PC];
   stall_fold();
   uint64_t wait_max[NUM_PC][2], served[NUM_PC][2], by_copy[NUM_PC], exempted = a.exempted;
+  uint64_t no_bound_clocks = a.no_bound_clocks, bound_reads = a.bound_reads;
   uint64_t stall[NUM_PC] = {a.stall[0], a.stall[1]};
   char **messages = a.messages;
   size_t num_messages = a.num_messages, cap_messages = a.cap_messages, next_message = a.next_message;
@@ -659,6 +681,8 @@ void rsd_age_reset(void) {
   memcpy(a.served, served, sizeof(served));
   memcpy(a.by_copy, by_copy, sizeof(by_copy));
   a.exempted = exempted;
+  a.no_bound_clocks = no_bound_clocks;
+  a.bound_reads = bound_reads;
   a.stall[0] = stall[0];
   a.stall[1] = stall[1];
   a.messages = messages;
@@ -667,9 +691,11 @@ void rsd_age_reset(void) {
   a.next_message = next_message;
   a.free_rd = NONE;
   memcpy(a.mask, mask_reset, sizeof(a.mask));
-  a.t_xs = T_XS_RESET;
-  a.t_rfcpb = T_RFCPB_RESET;
+  memcpy(a.timing, timing_reset, sizeof(a.timing));
   a.age_cap = AGE_CAP_RESET;
+  a.service_stale = 1;
+  a.clear_clock = clock;
+  a.timing_clock = clock;
   for (int pc = 0; pc < NUM_PC; pc++)
     for (int bank = 0; bank < 64; bank++) a.open_row[pc][bank] = NO_ROW;
 }
@@ -687,13 +713,89 @@ void rsd_age_apb_write(int offset, int data, int strb) {
   uint32_t d = (uint32_t)data;
   uint32_t row_field = (1u << a.row_bits) - 1u;
   if (o == RSD_REG_AGE_CAP) a.age_cap = merge(a.age_cap, d, strb, AGE_CAP_FIELD);
-  if (o == RSD_REG_TIMING(RSD_TIMING_XS)) a.t_xs = merge(a.t_xs, d, strb, RSD_TIMING_MAX);
-  if (o == RSD_REG_TIMING(RSD_TIMING_RFCPB)) a.t_rfcpb = merge(a.t_rfcpb, d, strb, RSD_TIMING_MAX);
+  if (o == RSD_REG_UPDATE_INTERVAL) a.update_interval = merge(a.update_interval, d, strb, UPDATE_INTERVAL_FIELD);
+  if (o == RSD_REG_CTRL && (strb & 1) && (d & RSD_CTRL_INIT_START)) a.init_started = 1;
+  if (o == RSD_REG_ERROR && (strb & 1) && (d & RSD_ERROR_AGE_BOUND)) a.clear_clock = a.clock;
+  for (int n = 0; n < RSD_NUM_TIMINGS; n++) {
+    if (o != RSD_REG_TIMING(n)) continue;
+    a.timing[n] = merge(a.timing[n], d, strb, n == RSD_TIMING_REFI ? RSD_TIMING_REFI_MAX : RSD_TIMING_MAX);
+    a.timing_clock = a.clock;
+    a.service_stale = 1;
+  }
   if (o == RSD_REG_MASK_PC) a.mask[0] = merge(a.mask[0], d, strb, row_field);
   if (o == RSD_REG_MASK_BG0) a.mask[1] = merge(a.mask[1], d, strb, row_field);
   if (o == RSD_REG_MASK_BG1) a.mask[2] = merge(a.mask[2], d, strb, row_field);
   if (o == RSD_REG_MASK_BA0) a.mask[3] = merge(a.mask[3], d, strb, row_field);
   if (o == RSD_REG_MASK_BA1) a.mask[4] = merge(a.mask[4], d, strb, row_field);
+}
+
+// AGE BOUND
+// S and G follow the age cap section term by term, in clocks, from the slot counts of the timing registers.
+static int64_t max2(int64_t x, int64_t y) { return x > y ? x : y; }
+static int64_t slots(int64_t x) { return (x + 1) / 2; }
+
+static void service_work(void) {
+  const uint32_t *t = a.timing;
+  int64_t ccd3 = 3 * (int64_t)t[RSD_TIMING_CCDL];
+  int64_t precharge = slots(max2(t[RSD_TIMING_RP], PRECHARGE_MIN));
+  int64_t open_read = slots(max2(t[RSD_TIMING_RAS], t[RSD_TIMING_RCD] + ccd3 + t[RSD_TIMING_RTP]));
+  int64_t open_write = slots(max2(t[RSD_TIMING_RAS], t[RSD_TIMING_RCD] + ccd3 + t[RSD_TIMING_WR2PRE]));
+  int64_t spacing = max2(slots(t[RSD_TIMING_RC]), max2(slots(t[RSD_TIMING_RRDL]), slots(t[RSD_TIMING_FAW])));
+  int64_t cycle_read = max2(spacing, open_read + precharge);
+  int64_t cycle_write = max2(spacing, open_write + precharge);
+  int64_t turnaround = slots(max2(t[RSD_TIMING_WR2RDL], t[RSD_TIMING_RD2WR]));
+  int64_t rows = (int64_t)a.depth * max2(cycle_read + cycle_write + 2 * turnaround, 2 * WINDOW);
+  int64_t bank_free = max2(slots(t[RSD_TIMING_RC]), max2(open_read, open_write) + precharge);
+  int64_t forced = bank_free + slots(t[RSD_TIMING_RFCPB]) + WINDOW;
+  int64_t once = bank_free + slots(t[RSD_TIMING_RFCAB]) + WINDOW + slots(t[RSD_TIMING_RREFD]) +
+                 slots(t[RSD_TIMING_RFCAB]) + 1 + 2 * UPDATE_QUIESCE;
+  int64_t interval = t[RSD_TIMING_REFI] >> 3;
+  a.window_chunk = max2(slots(max2(t[RSD_TIMING_RAS], max2(t[RSD_TIMING_RTP], t[RSD_TIMING_WR2PRE]))) + precharge,
+                        slots(t[RSD_TIMING_RC])) +
+                   slots(t[RSD_TIMING_RCD] + ccd3);
+  a.service_time = -1;
+  for (int64_t n = 1; n <= TICKS_MAX && a.service_time < 0; n++)
+    if (rows + once + n * forced < n * interval) a.service_time = rows + once + n * forced;
+  a.service_stale = 0;
+}
+
+static int bound_missing(void) {
+  if (a.service_stale) service_work();
+  if (a.service_time < 0 || a.window_chunk > WINDOW_REACH) return 1;
+  if ((int64_t)a.age_cap < a.service_time) return 1;
+  return a.update_interval >= 1 && (int64_t)a.update_interval <= a.service_time - 1;
+}
+
+// Until S is ready after a timing write, AGE_BOUND may follow either set, so it may be set but need not be.
+static void bound_clock(void) {
+  a.no_bound = bound_missing();
+  if (a.no_bound) {
+    a.no_bound_clock = a.clock + 1;
+    a.no_bound_clocks++;
+  }
+  int settled = a.clock >= a.timing_clock + SERVICE_READY;
+  if (!a.init_started || !a.no_bound || !settled) a.no_bound_run = 0;
+  else if (!a.no_bound_run) a.no_bound_run = a.clock + 1;
+  if (a.init_started && (a.no_bound || !settled)) a.error_clock = a.clock + 1;
+}
+
+// An ERROR read shows AGE_BOUND set once a setting without a bound has stood from INIT_START on for
+// BOUND_SLACK clocks, and clear when no such setting stood since the last clear, within the same slack.
+void rsd_age_apb_read(int offset, int data) {
+  if ((uint32_t)offset != RSD_REG_ERROR) return;
+  int set = ((uint32_t)data & RSD_ERROR_AGE_BOUND) != 0;
+  uint64_t since = a.clear_clock > a.no_bound_run ? a.clear_clock : a.no_bound_run;
+  a.bound_reads++;
+  if (!set && a.no_bound_run && a.clock >= since + BOUND_SLACK)
+    report("ERROR.AGE_BOUND clear in clock %llu, but the registers give no bound since clock %llu (AGE_CAP %u, "
+           "UPDATE_INTERVAL %u, S %lld, G %lld)",
+           (unsigned long long)a.clock, (unsigned long long)(a.no_bound_run - 1), a.age_cap, a.update_interval,
+           (long long)a.service_time, (long long)a.window_chunk);
+  if (set && (a.error_clock == 0 || a.error_clock + BOUND_SLACK <= a.clear_clock))
+    report("ERROR.AGE_BOUND set in clock %llu, but the registers give a bound since clock %llu (AGE_CAP %u, "
+           "UPDATE_INTERVAL %u, S %lld, G %lld)",
+           (unsigned long long)a.clock, (unsigned long long)a.clear_clock, a.age_cap, a.update_interval,
+           (long long)a.service_time, (long long)a.window_chunk);
 }
 
 // CLOCKS
@@ -708,7 +810,7 @@ void rsd_age_clock(long long clock, int update, int row_valid, int row_cmd0, int
     int sr_clock = a.in_sr[pc] || srx || a.xs_left[pc] > 0;
     if (srx) {
       a.in_sr[pc] = 0;
-      a.xs_left[pc] = (a.t_xs + 1) / 2;
+      a.xs_left[pc] = (a.timing[RSD_TIMING_XS] + 1) / 2;
     } else if (a.xs_left[pc] > 0) {
       a.xs_left[pc]--;
     }
@@ -726,7 +828,7 @@ void rsd_age_clock(long long clock, int update, int row_valid, int row_cmd0, int
     for (int pc = 0; pc < NUM_PC; pc++) a.history[pc][a.num_history] = a.count[pc][0];
     a.num_history++;
   }
-  if (a.age_cap < SERVICE_TIME) a.low_cap_clock = a.clock + 1;
+  bound_clock();
 }
 
 void rsd_age_row(int pc, int cmd, int bank, int row) {
@@ -735,7 +837,7 @@ void rsd_age_row(int pc, int cmd, int bank, int row) {
     bank_spans_t *b = &a.spans[pc][bank & 63];
     GROW(b->refresh, b->num_refresh, b->cap_refresh);
     b->refresh[b->num_refresh].start = a.clock;
-    b->refresh[b->num_refresh++].end = a.clock + (a.t_rfcpb + 1) / 2;
+    b->refresh[b->num_refresh++].end = a.clock + (a.timing[RSD_TIMING_RFCPB] + 1) / 2;
   }
 }
 
@@ -992,10 +1094,11 @@ void rsd_age_clock_end(void) {
     request_t *r = &a.requests[id];
     if (!r->live) continue;
     a.live_writes[kept++] = id;
-    if (r->reported || exempt(r)) continue;
+    if (r->reported || exempt(r->accept_clock)) continue;
     uint64_t now = a.count[r->pc][2];
     if (now < count_at(r->pc, r->accept_clock) + a.age_cap) continue;
     uint64_t accept = accept_bound(id);
+    if (exempt(accept)) continue;
     uint64_t wait = now > count_at(r->pc, accept) ? now - count_at(r->pc, accept) : 0;
     if (wait >= a.age_cap) {
       char columns[256] = "";
@@ -1046,6 +1149,12 @@ long long rsd_age_served(int pc, int write) { return (long long)a.served[pc & 1]
 long long rsd_age_by_copy(int pc) { return (long long)a.by_copy[pc & 1]; }
 long long rsd_age_exempted(void) { return (long long)a.exempted; }
 int rsd_age_cap(void) { return (int)a.age_cap; }
+long long rsd_age_service_time(void) {
+  if (a.service_stale) service_work();
+  return (long long)a.service_time;
+}
+long long rsd_age_no_bound_clocks(void) { return (long long)a.no_bound_clocks; }
+long long rsd_age_bound_reads(void) { return (long long)a.bound_reads; }
 
 long long rsd_age_stall(int pc) {
   stall_fold();

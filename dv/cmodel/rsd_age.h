@@ -13,6 +13,7 @@ extern "C" {
 void rsd_age_init(int num_banks, int queue_depth, int row_bits);
 void rsd_age_reset(void);
 void rsd_age_apb_write(int offset, int data, int strb);
+void rsd_age_apb_read(int offset, int data);
 
 // PORT EVENTS OF ONE CLOCK, IN THIS ORDER
 void rsd_age_clock(long long clock, int update, int row_valid, int row_cmd0, int row_cmd1);
@@ -33,6 +34,9 @@ long long rsd_age_served(int pc, int write);
 long long rsd_age_by_copy(int pc);
 long long rsd_age_exempted(void);
 int rsd_age_cap(void);
+long long rsd_age_service_time(void);
+long long rsd_age_no_bound_clocks(void);
+long long rsd_age_bound_reads(void);
 long long rsd_age_stall(int pc);
 
 #ifdef __cplusplus
