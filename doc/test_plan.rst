@@ -123,7 +123,9 @@ Checkers and monitors in every top-level run
   registers give a bound (AGE_CAP at least S, a tick count of up to 32 that closes the sum, UPDATE_INTERVAL
   zero or at least S, and G at most 30). A run fails when a wait reaches the cap. A wait that runs through a
   clock without a bound, from its earliest acceptance to its end, is left out and counted as exempt, because
-  the specification promises nothing for it (registers sets a cap of 16 on purpose to raise the error bits).
+  the specification promises nothing for it. In registers this covers the cap of 16 set to raise the error
+  bits and both programmed timing sets, whose G is above 30 (47 and 37 clocks), so no wait of that test is
+  checked after its first traffic phase.
 
   The checker also compares ERROR.AGE_BOUND in the read data of every ERROR read that a test makes with its
   own decision. The bit must read as set once a setting without a bound has stood for 4 clocks from INIT_START
