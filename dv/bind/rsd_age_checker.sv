@@ -146,6 +146,8 @@ module rsd_age_checker #(
   import "DPI-C" function longint rsd_age_exempted();
   import "DPI-C" function int rsd_age_cap();
   import "DPI-C" function longint rsd_age_service_time();
+  import "DPI-C" function longint rsd_age_window_chunk();
+  import "DPI-C" function string rsd_age_bound_note();
   import "DPI-C" function longint rsd_age_no_bound_clocks();
   import "DPI-C" function longint rsd_age_bound_reads();
 
@@ -195,6 +197,8 @@ module rsd_age_checker #(
       if (rvalid) rsd_age_r(int'(rid), rdata, int'(rready));
       rsd_age_clock_end();
     end
+    message = rsd_age_bound_note();
+    if (message.len() > 0) note("age", message);
     message = rsd_age_message();
     while (message.len() > 0) begin
       violations++;
@@ -208,8 +212,8 @@ module rsd_age_checker #(
       $display("MEASURE age PC%0d wait_max read %0d write %0d served read %0d write %0d by copy %0d cap %0d", pc,
                rsd_age_wait_max(pc, 0), rsd_age_wait_max(pc, 1), rsd_age_served(pc, 0), rsd_age_served(pc, 1),
                rsd_age_by_copy(pc), rsd_age_cap());
-    $display("MEASURE age service_time %0d no_bound_clocks %0d error_reads %0d", rsd_age_service_time(),
-             rsd_age_no_bound_clocks(), rsd_age_bound_reads());
+    $display("MEASURE age service_time %0d window_chunk %0d no_bound_clocks %0d error_reads %0d",
+             rsd_age_service_time(), rsd_age_window_chunk(), rsd_age_no_bound_clocks(), rsd_age_bound_reads());
     $display("MEASURE age exempt %0d violations %0d", rsd_age_exempted(), violations);
   end
 

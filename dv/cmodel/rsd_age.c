@@ -167,6 +167,7 @@ static struct {
   int64_t service_time;          // S, or -1 when no tick count closes the sum
   int64_t window_chunk;          // G
   int no_bound;                  // the registers give no bound in this clock
+  int bound_shown;               // the last note said there is no bound
   uint64_t no_bound_clock;       // last clock without a bound, plus one
   uint64_t no_bound_clocks;      // clocks without a bound
   uint64_t no_bound_run;         // first clock of the current run without a bound, plus one
@@ -243,6 +244,7 @@ static struct {
   size_t cap_messages;
   size_t next_message;
   char text[512];
+  char bound_note[256];  // latest change of the bound decision from INIT_START on, until read
 } a;
 
 static void report(const char *format, ...) {
@@ -769,6 +771,13 @@ static int bound_missing(void) {
 // Until S is ready after a timing write, AGE_BOUND may follow either set, so it may be set but need not be.
 static void bound_clock(void) {
   a.no_bound = bound_missing();
+  if ((a.init_started && a.no_bound) != a.bound_shown) {
+    a.bound_shown = a.init_started && a.no_bound;
+    snprintf(a.bound_note, sizeof(a.bound_note),
+             "registers give %s from clock %llu (AGE_CAP %u, UPDATE_INTERVAL %u, S %lld, G %lld)",
+             a.no_bound ? "no age bound" : "an age bound", (unsigned long long)a.clock, a.age_cap,
+             a.update_interval, (long long)a.service_time, (long long)a.window_chunk);
+  }
   if (a.no_bound) {
     a.no_bound_clock = a.clock + 1;
     a.no_bound_clocks++;
@@ -1153,6 +1162,17 @@ long long rsd_age_service_time(void) {
   if (a.service_stale) service_work();
   return (long long)a.service_time;
 }
+long long rsd_age_window_chunk(void) {
+  if (a.service_stale) service_work();
+  return (long long)a.window_chunk;
+}
+
+const char *rsd_age_bound_note(void) {
+  snprintf(a.text, sizeof(a.text), "%s", a.bound_note);
+  a.bound_note[0] = 0;
+  return a.text;
+}
+
 long long rsd_age_no_bound_clocks(void) { return (long long)a.no_bound_clocks; }
 long long rsd_age_bound_reads(void) { return (long long)a.bound_reads; }
 

@@ -35,6 +35,8 @@ long long rsd_age_by_copy(int pc);
 long long rsd_age_exempted(void);
 int rsd_age_cap(void);
 long long rsd_age_service_time(void);
+long long rsd_age_window_chunk(void);
+const char *rsd_age_bound_note(void);
 long long rsd_age_no_bound_clocks(void);
 long long rsd_age_bound_reads(void);
 long long rsd_age_stall(int pc);
