@@ -131,8 +131,9 @@ Checkers and monitors in every top-level run
   own decision. The bit must read as set once a setting without a bound has stood for 4 clocks from INIT_START
   on and since the last reset or write that cleared it, and must read as clear when no such setting stood
   within 4 clocks before that clear. For 40 clocks after a timing write either value is accepted, because S
-  may still follow the old registers. The checker prints S, the clocks without a bound and the ERROR reads it
-  checked.
+  may still follow the old registers. From INIT_START on, the checker notes each clock in which the decision
+  changes, with AGE_CAP, UPDATE_INTERVAL, S and G, and at the end it prints S, G, the clocks without a bound
+  and the ERROR reads it checked.
 
   The port does not show when a chunk enters its PC queue, and the AXI handshake can come long before it
   when the queue is full, so a wait measured from the handshake can pass the cap in a correct design. The
