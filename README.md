@@ -52,103 +52,134 @@ the test plan.
 The test command, which CI runs through .ci/run:
 
 ```
-make lint && make elab && make test && make formal && make mutants-ci
+make lint && make elab && make test && make coverage && make formal && make mutants-ci
 ```
 
-.ci/run starts make elab in the background beside lint and test, because elab is one Yosys process of about
-7 GB at full size and lint and test keep their compile jobs within the job slots of make. It prints the time
-of every step.
+.ci/run starts make elab in the background beside lint, and the testbench builds start once both have ended.
+It prints the wall-clock and CPU time of every step.
 
 | target | what it does |
 | --- | --- |
 | lint | Verilator -Wall and slang on every shipped size, Verible format check |
-| elab | Yosys reads the design and rejects latches, loops, undriven and multiply driven nets |
-| test | unit benches and the top-level tests of dv/tests (tests.list, ctrl_tests.list, sweep.list, cases/cases.list) |
+| elab | Yosys reads each unit at 48 banks and depth 32 and the whole design flat at 16 banks and depth 8, and rejects latches, loops, undriven and multiply driven nets |
+| test | unit benches and the top-level tests of dv/tests (tests.list, ctrl_tests.list, sweep.list, cases/cases.list), on models built with coverage counters |
+| coverage | merges the coverage data of make test and checks lines, branches and the test plan's cover points (dv/coverage) |
 | formal | SymbiYosys proofs of dv/formal |
-| mutants-ci | the mutants of the units that have joined CI (dv/mutants) |
+| mutants-ci | every row of the mutant table (dv/mutants), each against its test |
 | model | Murphi models of the ordering protocol with rumur (outside CI) |
-| coverage | line, branch and cover-point coverage (outside CI) |
 | synth | full-size synthesis and timing on ASAP7 at the slow corner, one run per top (outside CI) |
-| pnr | the OpenROAD flow at 16 banks and depth 8 (outside CI) |
+| pnr | the OpenROAD flow at 16 banks and depth 8, one run per unit (outside CI) |
+| gate | the netlist at 16 banks and depth 8 out of reset from X in Icarus (gate-reset) and running smoke (gate-smoke) (outside CI) |
 
-make synth times the full size (48 banks, depth 32) as two runs from one config and SDC, one pseudo-channel
-(rsd_pc) and the AXI slave (rsd_axi), because the whole block does not fit in one Yosys run beside other work.
-`make synth-<module>` times any other module alone, and `make synth SYNTH_TOPS=rsd_hbmc` the whole block.
-`make pnr` runs the whole design at reduced size (16 banks, queue depth 8) from the same config and SDC,
-because the full size is expected above 40,000 cells.
+make synth times the full size (48 banks, depth 32) from one config and SDC as one run per top: one
+pseudo-channel (rsd_pc), the AXI slave (rsd_axi), rsd_init and rsd_csr. Synthesis is hierarchical, so ABC maps
+one kept module at a time and the report gives cells and area per unit. `make synth-<module>` times any module
+alone, and `make synth SYNTH_TOPS=rsd_hbmc` the whole block. At 16 banks and depth 8 the whole block is
+262,889 cells, well past the 40,000 at which one layout run fits this machine, so `make pnr` lays out the units
+one by one (rsd_rmw, rsd_ref, rsd_bank, rsd_sched, rsd_rq, rsd_init, rsd_csr). rsd_axi (75,654 cells at that
+size) is not laid out, because its parts take their sizes from rsd_axi's own parameters.
 
 ## Measured results
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| streaming reads, 16 IDs, 128 B, refresh below 85 C | 90% of 51.2 GB/s | 99.4% | test (stream 48 32) |
-| mixed traffic, data-bus use | 80% | 72.9% | test (mixed 48 32) |
-| gather, random 32 B reads | 30% of peak | 21.8% at 0.44 ACT per clock per PC | test (gather 48 32) |
-| PHY update ack with forced refresh pending | 96 clocks plus 140 per REFab, at most 516 | no miss in either test, both sizes | test (update_phy, case_update_back_to_back) |
-| rsd_axi alone, 48 banks, depth 32, slow corner | 400 MHz | 83,707 cells, worst setup slack +154 ps | synth-rsd_axi |
-| rsd_sched alone, 48 banks, depth 32, slow corner | 400 MHz | 112,297 cells, worst setup slack -696 ps | synth-rsd_sched |
-| rsd_pc, 48 banks, depth 32, slow corner | 400 MHz | not measured, see known issues | synth-rsd_pc |
-| CI run (.ci/run) on a clean clone, 8 cores | well inside 120 minutes on 2 cores | lint 164 s, elab 1,239 s, test 1,726 s (see known issues) | .ci/run |
+| streaming reads, 16 IDs, 128 B, refresh below 85 C | 90% of 51.2 GB/s | 99.55% | test (stream 48 32) |
+| mixed traffic, data-bus use | 80% | 77.4% | test (mixed 48 32) |
+| gather, random 32 B reads | 30% of peak | 24.6% at 0.49 ACT per clock per PC, 0.98 AR per clock | test (gather 48 32) |
+| gather, worst read wait | below the age cap (4,096 clocks) | 242 clocks | test (gather 48 32) |
+| PHY update ack | ACK_BOUND_TEXT | no miss in any test, both sizes | test (update_phy, update_ctrl, age_random, case_update_back_to_back) |
+| line and branch coverage | 90% each | COV_TEXT | coverage |
+| cover points of the test plan | every one hit | COVPOINT_TEXT | coverage |
+| proofs | every job PASS | FORMAL_TEXT | formal |
+| mutants | every row killed, at most two waived | MUTANT_TEXT | mutants-ci |
+| CI run (.ci/run) on a clean clone | under 90 minutes on 2 cores | CI_TEXT | .ci/run |
 
-The two synthesis figures were measured on the RTL before its last changes to rsd_sched (row close for
-streams, urgency) and rsd_axi (the outstanding-request flag for self-refresh), and have not been measured
-again. Synthesis runs time data pins only, because resets are buffered at placement. In a run of one module the
-SDC puts 40% of the clock on every port of that module, so a path from a port is timed tighter than it is
-inside the block, where most of these ports are driven by flops.
+Synthesis at 48 banks and depth 32, slow corner, 400 MHz (2,500 ps):
+
+| unit | cells | area (um2) | worst setup slack | make target |
+| --- | --- | --- | --- | --- |
+| rsd_pc, one pseudo-channel | 352,636 (48 macros) | 48,913.8 | -81.9 ps, -40.3 ps between registers | synth-rsd_pc |
+| rsd_rq | 178,368 (48 macros) | 28,897.9 | | synth-rsd_pc |
+| rsd_sched | 123,385 | 13,893.8 | | synth-rsd_pc |
+| rsd_bank | 28,236 | 3,584.5 | | synth-rsd_pc |
+| rsd_ref | 11,092 | 1,365.0 | | synth-rsd_pc |
+| rsd_rmw | 4,900 | 527.1 | | synth-rsd_pc |
+| rsd_axi | 86,697 (1 macro) | 12,296.2 | +178.2 ps | synth-rsd_axi |
+| rsd_init | 6,509 | 841.6 | +46.0 ps | synth-rsd_init |
+| rsd_csr | 8,288 | 1,112.7 | -234.5 ps | synth-rsd_csr |
+
+SYNTH_NOTE
+
+Layout at 16 banks and depth 8 (make pnr, WC and BC corners):
+
+| unit | routed | DRC | setup slack WC / BC | hold slack WC / BC |
+| --- | --- | --- | --- | --- |
+| rsd_rmw | every net | 0 | +68.9 / +276.6 ps | +26.7 / +14.9 ps |
+| rsd_ref | every net | 0 | +313.7 / +385.0 ps | +27.0 / +15.1 ps |
+| rsd_init | stopped in clock-tree synthesis (hold repair) | | | |
+| rsd_bank, rsd_sched, rsd_rq, rsd_csr, rsd_axi | not run | | | |
+
+make gate-reset passes: the netlist at 16 banks and depth 8 leaves reset from X in Icarus with every control
+output known. make gate-smoke has not run (see the known issues).
 
 ## Known issues
 
 Tests marked known in the test lists run in every CI run, and their failure does not fail it.
 
-- mixed (48 banks, depth 32) measures 72.9% data-bus use against the 80% target.
-- gather (48 banks, depth 32) measures 21.8% of peak against the 30% target, with 0.44 ACT per clock per
-  pseudo-channel against the 0.6 that 30% would need. The empty slots wait for ACT and tRCD (46%) and for
-  tFAW and tRRD (32%), so the DRAM side is still the limit, not the AXI port, which took 0.87 AR per clock.
-  One AR per clock caps gather at 25% of peak through the required port (design review B1). At 16 banks and
-  depth 8 gather measures 8.1%, held by the eight read entries per pseudo-channel.
-- case_mode_watermark_full_reads fails. With the read queue full of row hits, writes at the high watermark
-  wait until they turn urgent (about 1,100 clocks) instead of turning the pseudo-channel to write mode. The
-  cause is not found yet.
-- rsd_ref gives an owed REFpb to a closed bank even while requests for that bank are queued, which can stall
-  a streamed bank for tRFCpb. Only the pull-in path avoids busy banks.
+- mixed (48 banks, depth 32) measures 77.4% data-bus use against the 80% target. The read splitter is in
+  order and shared by both pseudo-channels, so when one pseudo-channel's read queue is at its AXI limit the
+  splitter stops and the other pseudo-channel gets no reads (about 47% of clocks in a probe run). The slot
+  monitor puts PC0's empty slots under bank group (11.8 points of all slots), turnaround (4.0), row miss (3.7),
+  no candidate (2.9) and tRCD (2.0). The best figure measured was 79.5%, on the row-candidate change before the
+  write-batch rule was merged beside it. A staging FIFO per pseudo-channel after the splitter, which holds a
+  chunk while an older chunk of its ID waits in the other FIFO, would remove the stall, and is not built.
+- gather (48 banks, depth 32) measures 24.6% of peak against the 30% target, at 0.49 ACT per clock per
+  pseudo-channel and 0.98 AR accepted per clock (ARREADY low in 1.6% of clocks). One AR per clock caps gather
+  at 25% of peak through the required port (design review B1). At 16 banks and depth 8 the eight read entries
+  per pseudo-channel hold it lower.
+- Timing closure is not shown. make synth-rsd_pc misses 400 MHz by 81.9 ps on a path from the hazard stage
+  of rsd_rq (write_s2_entry_q) to the merge counter output pc_stat_merge (29 levels), and by 40.3 ps between
+  registers, from the same flop to the write-buffer macro addresses (33 levels, one gate driving 48 macro pins
+  before placement buffers it). That run predates the row-candidate change in rsd_sched (stage 1 and stage 2),
+  the idle-bank REFpb preference in rsd_ref and the rsd_csr and rsd_init changes, which have not been timed
+  in rsd_pc. make synth-rsd_csr misses by 234.5 ps on the combinational path from the APB address to the
+  init-table write data (CSR_NOTE).
+- make pnr has laid out rsd_rmw and rsd_ref only, both clean at WC and BC. rsd_init stops in clock-tree
+  synthesis, where hold repair reaches the tool's buffer limit: the SDC's 50 ps clock uncertainty applies to
+  hold as well as setup, and HOLD_SLACK_MARGIN adds 20 ps, so short feedback paths fail hold with an ideal
+  clock. A separate, smaller hold uncertainty would fix it and is put to the architect, because it eases a
+  constraint. rsd_bank, rsd_sched, rsd_rq and rsd_csr have not been laid out, and rsd_axi cannot be laid out
+  as one run at 75,654 cells.
+- make gate-smoke has not run. Verilator spent 36 minutes converting the 262,889-cell netlist with the
+  platform's cell models (flops as UDP tables) and reached 7.6 GB without finishing, so no functional test has
+  run on the netlist. make gate-reset passes.
+- The age bound holds only where the registers give one. S follows the timing registers and QUEUE_DEPTH
+  (3,781 clocks at depth 32 and 1,525 at depth 8 with the default set, so entries turn urgent after 315
+  clocks at the default cap and depth 32). A setting without a bound sets ERROR.AGE_BOUND. That includes every
+  timing set in which one chunk needs more than 30 clocks of a read/write window, among them both programmed
+  sets of the registers test, so registers checks no wait after its first traffic phase, and an UPDATE_INTERVAL
+  between 1 and S - 1, so update_ctrl at 48 banks and depth 32 (UPDATE_INTERVAL of 3,000) checks no wait.
+- The derivation of S may be too small where a same-group timing is programmed below its other-group partner,
+  which the registers then treat as the other-group value: its turnaround term uses only WR to RD of the same
+  group and its ACT term only tRRDL.
+- The age bound is proven in parts. rq_age proves the ages and urgency of rsd_rq by induction. The scheduler
+  jobs prove, under harness constraints (no refresh, initialization, stop or updates, and no urgent entry
+  ahead of the watched one), the mode dwell, the column issue of a ready urgent entry and the ACT of a closed
+  bank. The PRE of an urgent miss, the readiness of the bank flags and refresh are not proven, and there is no
+  end-to-end proof. Across bank groups the wait of a ready urgent entry grows with the urgent columns queued
+  behind it (sched_groups), because slot 0 picks urgent groups by round robin, not by age.
+- axi_rob is bounded at depth 8. axi_rob_wait proves the 11-clock pick bound by induction, under the list
+  lemmas that axi_rob checks to depth 8 only.
+- The age checker matches port commands to chunks by data. Where two RDs or WRs to one column carry identical
+  data a wait can be measured short, and a read served by a forwarding copy is measured to its R offer.
+- The device model's REFpb order check compares only banks at the forced level, because below it an idle bank
+  goes first and idleness cannot be seen at the port. The rsd_ref bench checks the whole order.
 - The slot monitor puts an empty slot under the cause of the queued column that got furthest, so indirect
   effects, such as a refreshing bank holding up the in-order queue, appear under other causes.
-- Timing closure is not shown. make synth-rsd_axi meets 400 MHz at the slow corner (+154 ps). make
-  synth-rsd_sched misses it by 696 ps on paths from the refresh request input ref_req_bank to bank_local_q
-  (46 levels), timed with 40% of the clock on the input as the SDC puts it on every port of a module run
-  alone. make synth-rsd_pc read the design in 7 minutes and 6.2 GB and then ran Yosys's ABC mapping for
-  over two and a half hours without finishing, so neither rsd_pc nor the whole block has a cell count or a
-  slack, and the failing scheduler path is not pipelined yet. Two earlier runs of the whole block stopped in
-  the read step for lack of memory. make pnr has not been run.
-- The mutants of rsd_sched are not in CI. m019 survives its test (case_mode_no_urgency) and m024 survives
-  the rsd_sched bench. The m024 term only orders a read and a write row command that wait in the same clock,
-  and no check from the specification tells the two orders apart, so it is put to the architect as a
-  waiver. dv/mutants/results.rst comes from the last full make mutants and predates rows m031 to m033.
-- A testbench build at 48 banks and depth 32 takes about 17 CPU-minutes, and make test builds five models.
-  On a clean clone with 8 cores, lint took 164 s, the elaboration 1,239 s on its own
-  (one Yosys process, most of it in the proc and check passes over the flat design), and make test 1,726 s
-  in a run that shared the machine with other work. That is far above the ten-minute aim. From the CPU time
-  of each step the whole .ci/run is estimated at 95 to 110 minutes on 2 cores, which is inside the
-  120-minute limit but not well inside it. formal and mutants-ci were not timed in a clean-clone run.
 - After a reset the controller forgets refresh it pulled in, so the REFab entries of the default table can
   take a bank that the DRAM still counts as pulled in below -8. init_skew and reset_states turn the device
   model's debt check off from each reset to READY for this reason.
-- With urgent entries in both directions the read/write mode alternates after its dwell, so urgent entries
-  are served oldest first only within one direction, and the derivation of S does not cover the dwell.
-- The age-cap bound holds only for UPDATE_INTERVAL of zero or at least S (3,000 clocks), because the quiesce
-  before a controller-initiated update counts in the wait.
-- The age checker ends a wait when the queue entry has no pending column, from rsd_rq's pending bits rather
-  than from the column commands at the port. The testbench's port checks (read_limit, and the worst wait in
-  gather) do not leave out update or self-refresh clocks, and no test that uses them has updates.
-- rsd_init's table handshake with the pseudo-channels has no bound assertion.
-- coverage is not in CI. Its flow exists (make coverage), and a partial run on an earlier state measured
-  93.7% of lines and 86.5% of branches, below the 90% branch target.
-- The reorder-list proof is bounded at depth 8, and the age-bound proof of the queues and scheduler is not
-  built.
-- registers (48 banks, depth 32) fails on the age checker's cap assertion at 83 us, after its register
-  checks, while it runs traffic under programmed timing sets. Leaving out entries that wait through a cap the
-  test lowers to 16 did not change it. The cause is not found. The specification derives S for the default
-  timing set only, so a slower programmed set may exceed the cap, or the checker or the RTL may be wrong.
 - A pseudo-channel enters self-refresh only while the whole AXI port has nothing outstanding, because the
   pseudo-channel of a request is known only after its split. Traffic to the other pseudo-channel, or R and B
   responses the master holds back, keep it out of self-refresh.
+- CI_KNOWN
