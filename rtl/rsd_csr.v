@@ -113,7 +113,7 @@ module rsd_csr #(
   input wire [RSD_APB_ADDR_W-1:0] s_apb_paddr;
   input wire [RSD_APB_DATA_W-1:0] s_apb_pwdata;
   input wire [RSD_APB_DATA_W/8-1:0] s_apb_pstrb;
-  output reg [RSD_APB_DATA_W-1:0] s_apb_prdata;
+  output wire [RSD_APB_DATA_W-1:0] s_apb_prdata;
   output wire s_apb_pready;
   output wire s_apb_pslverr;
   output wire irq;
@@ -232,6 +232,10 @@ module rsd_csr #(
   endfunction
 
   // ACCESS DECODE
+  // PADDR, PWRITE, PWDATA and PSTRB hold from the setup phase to the end of the transfer, so the read
+  // data and the error are decoded in the setup phase and the access phase is served from flops.
+  // STATUS, ERROR, DECODE_ADDR and the counters change without an APB write and must read as they
+  // stand in the access clock, so only their selects are taken in the setup phase.
   wire access = s_apb_psel && s_apb_penable;
   // The two low address bits select a byte inside a register and are ignored.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -275,10 +279,46 @@ module rsd_csr #(
     end
   end
 
-  wire write = access && ready_q && s_apb_pwrite && !error;
+  // Capture in every clock of a transfer except the one that completes it. An access phase held by
+  // PREADY low at reset release captures again, so its data is taken from registers out of reset.
+  wire capture = s_apb_psel && !(s_apb_penable && ready_q);
+  wire live = offset == RSD_REG_STATUS || offset == RSD_REG_ERROR ||
+              offset == RSD_REG_DECODE_ADDR || in_counter;
+  reg [RSD_APB_DATA_W-1:0] read_value;
+  reg [RSD_APB_DATA_W-1:0] rdata_q;
+  reg access_error_q;
+  reg status_sel_q;
+  reg error_sel_q;
+  reg decode_sel_q;
+  reg counter_sel_q;
+  reg [4:0] counter_slot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdata_q <= {RSD_APB_DATA_W{1'b0}};
+      access_error_q <= 1'b0;
+      status_sel_q <= 1'b0;
+      error_sel_q <= 1'b0;
+      decode_sel_q <= 1'b0;
+      counter_sel_q <= 1'b0;
+      counter_slot_q <= 5'd0;
+    end else begin
+      access_error_q <= capture && error;
+      status_sel_q <= capture && offset == RSD_REG_STATUS;
+      error_sel_q <= capture && offset == RSD_REG_ERROR;
+      decode_sel_q <= capture && offset == RSD_REG_DECODE_ADDR;
+      counter_sel_q <= capture && in_counter;
+      if (capture) begin
+        rdata_q <= live ? {RSD_APB_DATA_W{1'b0}} : read_value;
+        counter_slot_q <= counter_slot;
+      end
+    end
+  end
+
+  wire write = access && ready_q && s_apb_pwrite && !access_error_q;
 
   assign s_apb_pready  = ready_q;
-  assign s_apb_pslverr = access && ready_q && error;
+  assign s_apb_pslverr = access_error_q;
 
   // The write data and strobes are arguments, not module signals read inside the function, so a
   // continuous assignment that calls it is sensitive to them.
@@ -320,8 +360,9 @@ module rsd_csr #(
   reg [RSD_TIMER_W-1:0] idle_close_q;
   reg [TABLE_ADDR_W:0] table_len_q;
   wire [RSD_APB_DATA_W-1:0] ctrl_value = {27'd0, 1'b0, policy_q, sr_req_q, init_start_q};
-  // Byte strobes merge the write into the register's present value.
-  wire [RSD_APB_DATA_W-1:0] write_value = merge(s_apb_prdata, s_apb_pwdata, s_apb_pstrb);
+  // Byte strobes merge the write into the value read in the setup phase. Only APB writes change a
+  // writable register other than ERROR, and the one before this transfer had completed by then.
+  wire [RSD_APB_DATA_W-1:0] write_value = merge(rdata_q, s_apb_pwdata, s_apb_pstrb);
   wire counter_clear = write && offset == RSD_REG_CTRL && write_value[RSD_CTRL_COUNTER_CLEAR];
 
   // SERVICE TIME
@@ -518,33 +559,38 @@ module rsd_csr #(
   };
 
   always @(*) begin
-    s_apb_prdata = {RSD_APB_DATA_W{1'b0}};
+    read_value = {RSD_APB_DATA_W{1'b0}};
     case (offset)
-      RSD_REG_CTRL: s_apb_prdata = ctrl_value;
-      RSD_REG_STATUS: s_apb_prdata = status_value;
-      RSD_REG_ERROR: s_apb_prdata[RSD_NUM_ERRORS-1:0] = error_q;
-      RSD_REG_ERROR_ENABLE: s_apb_prdata[RSD_NUM_ERRORS-1:0] = error_enable_q;
-      RSD_REG_DECODE_ADDR: s_apb_prdata = decode_addr_q;
-      RSD_REG_CONFIG: s_apb_prdata = config_value;
-      RSD_REG_TEMP: s_apb_prdata[19:0] = temp_q;
-      RSD_REG_SR_IDLE: s_apb_prdata[15:0] = sr_idle_q;
+      RSD_REG_CTRL: read_value = ctrl_value;
+      RSD_REG_ERROR_ENABLE: read_value[RSD_NUM_ERRORS-1:0] = error_enable_q;
+      RSD_REG_CONFIG: read_value = config_value;
+      RSD_REG_TEMP: read_value[19:0] = temp_q;
+      RSD_REG_SR_IDLE: read_value[15:0] = sr_idle_q;
       RSD_REG_WATERMARK: begin
-        s_apb_prdata[QUEUE_FIELD_W-1:0] = wr_high_q;
-        s_apb_prdata[8+:QUEUE_FIELD_W]  = wr_low_q;
+        read_value[QUEUE_FIELD_W-1:0] = wr_high_q;
+        read_value[8+:QUEUE_FIELD_W]  = wr_low_q;
       end
-      RSD_REG_AGE_CAP: s_apb_prdata[RSD_AGE_W-1:0] = age_cap_q;
-      RSD_REG_RMW_RESERVE: s_apb_prdata[QUEUE_FIELD_W-1:0] = rmw_reserve_q;
-      RSD_REG_UPDATE_INTERVAL: s_apb_prdata[23:0] = interval_q;
-      RSD_REG_IDLE_CLOSE: s_apb_prdata[RSD_TIMER_W-1:0] = idle_close_q;
-      RSD_REG_INIT_LEN: s_apb_prdata[TABLE_ADDR_W:0] = table_len_q;
+      RSD_REG_AGE_CAP: read_value[RSD_AGE_W-1:0] = age_cap_q;
+      RSD_REG_RMW_RESERVE: read_value[QUEUE_FIELD_W-1:0] = rmw_reserve_q;
+      RSD_REG_UPDATE_INTERVAL: read_value[23:0] = interval_q;
+      RSD_REG_IDLE_CLOSE: read_value[RSD_TIMER_W-1:0] = idle_close_q;
+      RSD_REG_INIT_LEN: read_value[TABLE_ADDR_W:0] = table_len_q;
       default: begin
-        if (in_timing) s_apb_prdata[RSD_REFI_W-1:0] = timing_q[timing_index];
-        if (in_mask) s_apb_prdata[ROW_W-1:0] = mask_q[mask_index];
-        if (in_table) s_apb_prdata = init_table_rdata;
-        if (in_counter) s_apb_prdata = counter_q[counter_slot];
+        if (in_timing) read_value[RSD_REFI_W-1:0] = timing_q[timing_index];
+        if (in_mask) read_value[ROW_W-1:0] = mask_q[mask_index];
+        if (in_table) read_value = init_table_rdata;
       end
     endcase
   end
+
+  // Access phase
+  wire [RSD_APB_DATA_W-1:0] live_value =
+      ({RSD_APB_DATA_W{status_sel_q}} & status_value) |
+      ({RSD_APB_DATA_W{error_sel_q}} & {{(RSD_APB_DATA_W - RSD_NUM_ERRORS) {1'b0}}, error_q}) |
+      ({RSD_APB_DATA_W{decode_sel_q}} & decode_addr_q) |
+      ({RSD_APB_DATA_W{counter_sel_q}} & counter_q[counter_slot_q]);
+
+  assign s_apb_prdata = rdata_q | live_value;
 
   // OUTPUTS
   assign irq = |(error_q & error_enable_q);

@@ -146,9 +146,10 @@ module rsd_init (
 
   // SEQUENCER
   reg [STATE_W-1:0] state_q;
+  reg [STATE_W-1:0] state_next;
   reg [TABLE_ADDR_W:0] step_q;
   reg [WAIT_W-1:0] wait_q;
-  reg [1:0] entry_kind;
+  reg [RSD_ROW_CMD_W-1:0] entry_cmd;
   reg [RSD_MR_NUM_W-1:0] entry_mr;
   reg [RSD_MR_VALUE_W-1:0] entry_value;
   reg [RSD_NUM_PC-1:0] acked_q;
@@ -161,46 +162,52 @@ module rsd_init (
   // A wait of N clocks spends its step clock and N - 1 clocks in ST_WAIT, so a wait of zero or one
   // takes the step clock alone.
   wire short_wait = table_entry[WAIT_W-1:1] == {(WAIT_W - 1) {1'b0}};
+  wire table_end = step_q >= cfg_table_len || step_q == TABLE_DEPTH[TABLE_ADDR_W:0];
+  wire [1:0] table_kind = table_entry[TABLE_W-1-:2];
+
+  always @(*) begin
+    state_next = state_q;
+    case (state_q)
+      ST_IDLE: if (cfg_init_start) state_next = ST_PHY_WAIT;
+      ST_PHY_WAIT: if (phy_init_complete) state_next = ST_STEP;
+      ST_STEP: begin
+        if (table_end) state_next = ST_RUN;
+        else if (table_kind != KIND_WAIT) state_next = ST_ISSUE;
+        else if (!short_wait) state_next = ST_WAIT;
+      end
+      ST_ISSUE: if (issue_done) state_next = ST_STEP;
+      ST_WAIT: if (wait_q <= WAIT_LAST) state_next = ST_STEP;
+      default: state_next = ST_RUN;
+    endcase
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_IDLE;
       step_q <= {(TABLE_ADDR_W + 1) {1'b0}};
       wait_q <= {WAIT_W{1'b0}};
-      entry_kind <= KIND_WAIT;
+      entry_cmd <= RSD_CMD_REFAB;
       entry_mr <= {RSD_MR_NUM_W{1'b0}};
       entry_value <= {RSD_MR_VALUE_W{1'b0}};
       acked_q <= {RSD_NUM_PC{1'b0}};
     end else begin
+      state_q <= state_next;
       case (state_q)
-        ST_IDLE: if (cfg_init_start) state_q <= ST_PHY_WAIT;
-        ST_PHY_WAIT: begin
-          step_q <= {(TABLE_ADDR_W + 1) {1'b0}};
-          if (phy_init_complete) state_q <= ST_STEP;
-        end
+        ST_PHY_WAIT: step_q <= {(TABLE_ADDR_W + 1) {1'b0}};
         ST_STEP: begin
           acked_q <= {RSD_NUM_PC{1'b0}};
-          if (step_q >= cfg_table_len || step_q == TABLE_DEPTH[TABLE_ADDR_W:0]) begin
-            state_q <= ST_RUN;
-          end else begin
-            entry_kind <= table_entry[TABLE_W-1-:2];
+          if (!table_end) begin
+            entry_cmd <= table_kind == KIND_MRS ? RSD_CMD_MRS :
+                         table_kind == KIND_PREA ? RSD_CMD_PREA : RSD_CMD_REFAB;
             entry_mr <= table_entry[8+:RSD_MR_NUM_W];
             entry_value <= table_entry[0+:RSD_MR_VALUE_W];
             wait_q <= table_entry[WAIT_W-1:0];
             step_q <= step_q + 1'b1;
-            if (table_entry[TABLE_W-1-:2] != KIND_WAIT) state_q <= ST_ISSUE;
-            else if (!short_wait) state_q <= ST_WAIT;
           end
         end
-        ST_ISSUE: begin
-          acked_q <= acked_now;
-          if (issue_done) state_q <= ST_STEP;
-        end
-        ST_WAIT: begin
-          if (wait_q <= WAIT_LAST) state_q <= ST_STEP;
-          else wait_q <= wait_q - 1'b1;
-        end
-        default: state_q <= ST_RUN;
+        ST_ISSUE: acked_q <= acked_now;
+        ST_WAIT: if (wait_q > WAIT_LAST) wait_q <= wait_q - 1'b1;
+        default: ;
       endcase
     end
   end
@@ -208,8 +215,7 @@ module rsd_init (
   // Each PC sees the request until its own ack, which includes the ack clock, so a PC that issues
   // early never issues the entry again while the other one waits for its timing.
   assign init_req_valid = {RSD_NUM_PC{state_q == ST_ISSUE}} & ~acked_now;
-  assign init_req_cmd = entry_kind == KIND_MRS ? RSD_CMD_MRS :
-                        entry_kind == KIND_PREA ? RSD_CMD_PREA : RSD_CMD_REFAB;
+  assign init_req_cmd = entry_cmd;
   assign init_req_mr = entry_mr;
   assign init_req_value = entry_value;
   assign init_ready = state_q == ST_RUN;
@@ -218,6 +224,7 @@ module rsd_init (
   // UPDATES
   // The ack waits for the forced refreshes, so back-to-back updates cannot run the debt past its limit.
   reg [UPD_W-1:0] upd_q;
+  reg [UPD_W-1:0] upd_next;
   reg from_phy_q;
   reg [INTERVAL_W-1:0] interval_q;
   reg [HOLD_W-1:0] hold_q;
@@ -225,6 +232,20 @@ module rsd_init (
   reg update_err_q;
   wire interval_due = cfg_update_interval != {INTERVAL_W{1'b0}} && interval_q >= cfg_update_interval;
   wire quiet = (&pc_quiet) && !(|ref_forced_any) && settle_q == 2'd3;
+  wire phy_start = state_q == ST_RUN && phy_update_req;
+  wire interval_start = state_q == ST_RUN && interval_due && !(|ref_forced_any);
+
+  always @(*) begin
+    upd_next = upd_q;
+    case (upd_q)
+      UPD_NONE: if (phy_start || interval_start) upd_next = UPD_QUIESCE;
+      UPD_QUIESCE: if (quiet) upd_next = UPD_DRAIN;
+      UPD_DRAIN: if (settle_q == 2'd3) upd_next = from_phy_q ? UPD_PHY_ACK : UPD_CTRL_REQ;
+      UPD_PHY_ACK: if (!phy_update_req) upd_next = UPD_RESUME;
+      UPD_CTRL_REQ: if (ctrl_update_ack) upd_next = UPD_RESUME;
+      default: upd_next = UPD_NONE;
+    endcase
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,49 +265,46 @@ module rsd_init (
         interval_q <= interval_q + 1'b1;
       end
 
+      upd_q <= upd_next;
       case (upd_q)
-        UPD_NONE: begin
-          if (state_q == ST_RUN && phy_update_req) begin
-            upd_q <= UPD_QUIESCE;
-            from_phy_q <= 1'b1;
-          end else if (state_q == ST_RUN && interval_due && !(|ref_forced_any)) begin
-            upd_q <= UPD_QUIESCE;
-            from_phy_q <= 1'b0;
-          end
-        end
-        UPD_QUIESCE: begin
-          hold_q <= {HOLD_W{1'b0}};
-          if (quiet) upd_q <= UPD_DRAIN;
-        end
-        UPD_DRAIN: begin
-          if (settle_q == 2'd3) upd_q <= from_phy_q ? UPD_PHY_ACK : UPD_CTRL_REQ;
-        end
+        UPD_NONE: if (phy_start || interval_start) from_phy_q <= phy_start;
+        UPD_QUIESCE: hold_q <= {HOLD_W{1'b0}};
         UPD_PHY_ACK: begin
           if (hold_q != {HOLD_W{1'b1}}) hold_q <= hold_q + 1'b1;
           if (hold_q == HOLD_MAX[HOLD_W-1:0]) update_err_q <= 1'b1;
-          if (!phy_update_req) upd_q <= UPD_RESUME;
         end
-        UPD_CTRL_REQ: begin
-          interval_q <= {INTERVAL_W{1'b0}};
-          if (ctrl_update_ack) upd_q <= UPD_RESUME;
-        end
-        default: upd_q <= UPD_NONE;
+        UPD_CTRL_REQ: interval_q <= {INTERVAL_W{1'b0}};
+        default: ;
       endcase
     end
   end
 
-  assign phy_update_ack = upd_q == UPD_PHY_ACK;
+  assign phy_update_ack  = upd_q == UPD_PHY_ACK;
   assign ctrl_update_req = upd_q == UPD_CTRL_REQ;
-  assign init_in_update = upd_q != UPD_NONE;
+  assign init_in_update  = upd_q != UPD_NONE;
   assign init_update_err = update_err_q;
 
+  // PSEUDO-CHANNEL CONTROLS
   // Refresh runs from READY on, and stops while the PHY owns the channel.
   // A refresh picked before the ack would reach the port after it, so refresh stops in the drain
-  // clocks before the ack as well.
-  assign init_ref_enable = state_q == ST_RUN && upd_q != UPD_DRAIN && upd_q != UPD_PHY_ACK &&
-      upd_q != UPD_CTRL_REQ;
+  // clocks before the ack as well. Stop holds every PC while the table has not run and while an
+  // update is open. Both are flops loaded from the next state, so they change in the same clock as
+  // the state and reach the scheduler from a flop.
+  reg ref_enable_q;
+  reg stop_q;
 
-  // Stop holds every PC while the table has not run and while an update is open.
-  assign init_stop = state_q != ST_RUN || upd_q != UPD_NONE;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_enable_q <= 1'b0;
+      stop_q <= 1'b1;
+    end else begin
+      ref_enable_q <= state_next == ST_RUN && upd_next != UPD_DRAIN &&
+          upd_next != UPD_PHY_ACK && upd_next != UPD_CTRL_REQ;
+      stop_q <= state_next != ST_RUN || upd_next != UPD_NONE;
+    end
+  end
+
+  assign init_ref_enable = ref_enable_q;
+  assign init_stop = stop_q;
 
 endmodule

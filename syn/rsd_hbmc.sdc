@@ -33,7 +33,7 @@ set flop_driven_inputs [dict create \
     cfg_t_rtp cfg_t_rd2wr cfg_t_wr2rds cfg_t_wr2rdl cfg_t_wr2pre cfg_t_rfcpb cfg_t_rfcab
     cfg_t_rrefd cfg_t_xs cfg_t_ckesr cfg_t_mrd cfg_row_policy cfg_idle_close cfg_age_cap
     cfg_t_refi cfg_temp_2x cfg_temp_4x cfg_temp_hyst cfg_sr_idle cfg_sr_req
-    axi_outstanding init_req_mr init_req_value
+    axi_outstanding init_req_mr init_req_value init_req_cmd init_stop init_ref_enable
   } \
   rsd_axi {
     rst_n cfg_mask_pc cfg_mask_bg0 cfg_mask_bg1 cfg_mask_ba0 cfg_mask_ba1 rq_rd_ready
@@ -56,7 +56,7 @@ set flop_driven_inputs [dict create \
   rsd_sched {
     rst_n cfg_row_policy cfg_idle_close rq_rd_bank rq_rd_row rq_rd_chunk rq_rd_older
     rq_rd_urgent rq_wr_bank rq_wr_row rq_wr_chunk rq_wr_older rq_wr_urgent rq_hold_pos
-    ref_req_cmd ref_req_bank ref_req_forced init_req_mr init_req_value
+    ref_req_cmd ref_req_bank ref_req_forced init_req_mr init_req_value init_req_cmd init_stop
   } \
   rsd_bank {
     rst_n cfg_t_rcd cfg_t_rp cfg_t_ras cfg_t_rc cfg_t_rrds cfg_t_rrdl cfg_t_faw cfg_t_ccdl
@@ -66,7 +66,7 @@ set flop_driven_inputs [dict create \
   } \
   rsd_ref {
     rst_n cfg_t_refi cfg_temp_2x cfg_temp_4x cfg_temp_hyst cfg_sr_idle cfg_sr_req cfg_t_xs
-    rq_rd_bank rq_wr_bank axi_outstanding sc_ref_ack sc_ref_cmd sc_ref_bank
+    rq_rd_bank rq_wr_bank axi_outstanding sc_ref_ack sc_ref_cmd sc_ref_bank init_ref_enable
   } \
   rsd_rmw {
     rst_n rq_wr_older rq_rmw_rentry
