@@ -144,3 +144,12 @@ never runs under traffic.
 
 rsd_init holds every pseudo-channel stopped until the table has run, then sets READY. Refresh requests pass the
 stop, except while the PHY owns the channel during an update, when nothing is issued.
+The stop, the refresh enable and the command of the current table entry are flops in rsd_init, loaded from
+the next sequencer and update states, so they change in the same clock as those states and reach the
+scheduler and rsd_ref straight from a flop.
+
+rsd_csr decodes PADDR in the APB setup phase. The read data of every register that only an APB write
+changes, PSLVERR and the selects of STATUS, ERROR, DECODE_ADDR and the counters are registered there. In the
+access phase PRDATA is the registered value or the selected live register as it stands in that clock, and
+a write merges its strobed bytes into the registered value. No path runs from PADDR to PRDATA or to the
+table write data within one clock, and the port keeps its zero wait states.
