@@ -106,8 +106,9 @@ Limits, errors and mode changes
        The scheduler cannot issue in a one-clock gap, so the debt reaches 9.
      - medium
      - rsd_init lets every forced refresh go out before it acks an update, and the stated ack bound grows
-       to cover it (96 clocks).
-     - update_phy and case_update_back_to_back (top level)
+       to cover it: 96 clocks, plus 140 for each REFab, 8 for each REFpb and 64 for each repeated REFpb of
+       one bank issued before the ack.
+     - update_phy, case_update_back_to_back and age_random (top level), with the PHY model's ack check
 
 Budgets
 -------
@@ -185,8 +186,8 @@ Second reading
      - medium
      - Forced refreshes still go out before every ack, so the debt limit holds across any run of updates,
        and refresh stops in the clocks before the ack. The specification states the ack bound as 96 clocks
-       plus 140 clocks (tRFCab) for each REFab needed before the ack, at most 516 clocks, and the PHY model
-       checks it.
+       plus 140 clocks (tRFCab) for each REFab and 8 clocks for each REFpb issued before the ack, with
+       tRFCpb for each repeated REFpb of one bank, and the PHY model checks it.
      - case_update_back_to_back and update_phy (top level)
    * - R3
      - A column granted at the end of one clock is still pending in rsd_rq in the next clock and in stage 1

@@ -136,21 +136,62 @@ PHY contract
 - Read data for the RD commands of one clock returns in one later clock, on the port indices of their slots, a
   constant latency L after the command. L is chosen by the PHY between 4 and 24 clocks and may change only while
   an update is acknowledged. Read data arrives only for issued reads, in command order.
-- The ack bound below assumes every bank below the forced refresh level at the request. When a bank is at the
-  forced level or above, each REFab that is needed before the ack can wait tRFCab (140 clocks) for the REFab
-  before it, which may be the last REFab of the initialization table, so the bound is 96 clocks plus 140
-  clocks for each REFab. Back-to-back updates at the 4x rate can leave every bank two ticks above the forced
-  level, which needs three REFabs, so the ack comes within 516 clocks in every case.
 - The PHY raises phy_init_complete once after reset and keeps it set. No command is issued before it is set.
 - PHY-initiated update. The PHY raises phy_update_req and holds it. The controller stops issuing new commands,
   lets every forced refresh go out until no bank is at the forced level, waits until no read data and no
-  write data is owed, and then raises phy_update_ack. The ack comes within 96 clocks of the request when no
-  bank is at the forced level, and within the bound stated above otherwise. An update held longer than 1 us
-  sets the sticky update error bit. While phy_update_ack is set no command is
+  write data is owed, and then raises phy_update_ack. The ack comes within the bound given below. An update
+  held longer than 1 us sets the sticky update error bit. While phy_update_ack is set no command is
   issued. The PHY drops phy_update_req when the update is done, and the controller drops phy_update_ack in the
   next clock and resumes. The PHY may hold one update for at most 1 us.
 - Controller-initiated update. The controller quiesces in the same way, raises ctrl_update_req, and waits for
   ctrl_update_ack. It issues nothing while the request is set and drops the request after the ack.
+
+Update acknowledge bound
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A PHY update request that rises in clock r is acknowledged no later than clock r + 96 + X. X is the larger
+over the two PCs of 140 A + 8 B + 64 (K - 1), counted from clock r up to the ack:
+
+- A is the number of REFab the PC issues,
+- B is the number of REFpb it issues, forced or not,
+- K is the largest number of those REFpb that go to one bank (one when B is zero).
+
+With no refresh before the ack the bound is 96 clocks. We derive the refresh terms as follows.
+
+- Refresh runs alongside the drain of reads and writes, and the ack follows the later of the two. It comes
+  7 clocks after the last forced REFpb, because the debt passes two registers before rsd_init sees that no
+  bank is forced, and rsd_init then waits its drain clocks.
+- The refresh requests of one PC reach the port at least 4 clocks apart, because an acknowledged request is
+  masked while the moved debt passes the three pick stages. tRREFD (7 slots) is shorter than this spacing and
+  never adds to it.
+- A forced bank that is open needs a PRE before its REFpb, so a REFpb costs at most two requests, 8 clocks.
+  Refresh never precharges an unforced bank. An unforced REFpb can still take the pipeline in a clock where
+  no forced bank is ready, during a tRP or tRFCpb, so every REFpb is counted.
+- Three waits come once per update. The first PRE can wait 13 clocks, for tRAS after an ACT issued just
+  before its bank turned forced or for tWR after a WR still in the scheduler pipeline at the stop. The last
+  REFpb waits tRP (6 clocks) and the three pick stages after its PRE, and the ack follows 7 clocks later.
+  These 29 clocks fit in the 96, which the drain path needs for the read latency limit of 24 clocks and the
+  stop and drain pipeline.
+- A bank that needs more than one REFpb waits tRFCpb (64 clocks) between them. With many forced banks the
+  requests of the other banks fill that time, but with one or two forced banks the pipeline idles, so each
+  REFpb past the first of the most refreshed bank adds 64 clocks.
+- Each REFab can wait tRFCab (140 clocks) for the REFab before it, and the first one for the last REFab of
+  the initialization table.
+
+At most half the banks of a PC pay by REFpb before the ack, because above that count the all-bank fallback
+takes over and pays by REFab. Back-to-back updates at the 4x rate can leave a bank two ticks above the forced
+level, which needs three REFpbs or three REFabs. The worst cases in the default set are these:
+
+====== ==================================== ========================
+Banks  Paid by REFpb (half the banks, K 3)  Paid by REFab (A 3)
+====== ==================================== ========================
+16     416 clocks (B 24)                    516 clocks
+32     608 clocks (B 48)                    516 clocks
+48     800 clocks (B 72)                    516 clocks
+====== ==================================== ========================
+
+An unforced REFpb issued before the ack adds 8 clocks to these figures. The PHY model counts the REFpb and
+REFab of each PC between the request and the ack and checks the ack against the bound of those counts.
 
 Command rules
 ~~~~~~~~~~~~~

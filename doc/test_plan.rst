@@ -40,7 +40,7 @@ Refresh and temperature rate    refresh_hot, refresh_step, refresh_forced_hit, c
                                 case_refresh_open_banks
 Self-refresh                    self_refresh, sr_rules, sr_race, reset_sr, case_sr_entry_sweep
 Initialization table            init_default, init_table, init_skew
-PHY and controller updates      update_phy, update_ctrl, case_update_back_to_back
+PHY and controller updates      update_phy, update_ctrl, case_update_back_to_back, age_random
 Registers and counters          registers, counters
 Reset                           reset_mid, first_cycle, reset_first, reset_full, reset_sr, reset_states,
                                 case_reset_full

@@ -38,7 +38,11 @@ module rsd_phy_model #(
   localparam integer NUM_COL_PORTS = RSD_NUM_PC * RSD_NUM_SLOTS;  // index PC*2+SLOT
   localparam integer UPDATE_HOLD_MAX = RSD_UPDATE_HOLD_MAX_PS / RSD_CLOCK_PS;  // clocks
   localparam integer REFAB_CLOCKS = RSD_TRFCAB_PS / RSD_CLOCK_PS;
-  localparam integer UPDATE_ACK_LIMIT = RSD_UPDATE_ACK_MAX + 3 * REFAB_CLOCKS;  // three REFab first
+  localparam integer REFPB_CLOCKS = 8;  // a PRE and a REFpb, four clocks each
+  localparam integer REFPB_REPEAT_CLOCKS = RSD_TRFCPB_PS / RSD_CLOCK_PS;
+  // No ack after three REFab and two REFpb for every bank of a PC
+  localparam integer UPDATE_ACK_LIMIT =
+      RSD_UPDATE_ACK_MAX + 3 * REFAB_CLOCKS + 2 * REFPB_REPEAT_CLOCKS + NUM_BANKS * REFPB_CLOCKS;
   localparam integer READY_CLOCKS = 2;  // phy_init_complete to READY without the register block
 
   typedef logic [RSD_COL_DATA_W-1:0] column_t;
@@ -108,6 +112,8 @@ module rsd_phy_model #(
   bit update_acked;
   int update_wait;
   int update_refabs[RSD_NUM_PC];  // REFab issued while the ack is awaited
+  int update_refpbs[RSD_NUM_PC];  // REFpb issued while the ack is awaited
+  int update_bank_refpbs[RSD_NUM_PC][int];  // the same per bank
   logic prev_update_req;
   int ctrl_update_count;
   logic prev_ctrl_update_req;
@@ -134,6 +140,7 @@ module rsd_phy_model #(
     update_acked = 0;
     update_wait = 0;
     update_refabs = '{default: 0};
+    update_refpbs = '{default: 0};
     prev_update_req = 0;
     ctrl_update_count = 0;
     prev_ctrl_update_req = 0;
@@ -326,15 +333,29 @@ module rsd_phy_model #(
   endfunction
 
   // UPDATE HANDSHAKES
-  // The ack is due within the specification's 96 clocks, plus tRFCab for each REFab that goes out
-  // before it, because each can wait for the REFab before it (the first one for the last REFab of
-  // the initialization table). The request and ack are sampled like every other port, so the clock
-  // of the request drop may still show the ack set, and the clock after it must not.
+  // The ack is due within the specification's 96 clocks, plus tRFCab for each REFab, eight clocks for
+  // each REFpb and tRFCpb for each REFpb past the first of the bank with the most, taking the PC with
+  // the larger sum. Every REFpb counts, forced or not, because an unforced one holds the refresh
+  // pipeline as long. The request and ack are sampled like every other port, so the clock of the
+  // request drop may still show the ack set, and the clock after it must not.
   function automatic int update_ack_bound();
-    int refabs = 0;
-    foreach (update_refabs[pc]) if (update_refabs[pc] > refabs) refabs = update_refabs[pc];
-    if (RSD_UPDATE_ACK_MAX + refabs * REFAB_CLOCKS > UPDATE_ACK_LIMIT) return UPDATE_ACK_LIMIT;
-    return RSD_UPDATE_ACK_MAX + refabs * REFAB_CLOCKS;
+    int refresh = 0;
+    foreach (update_refabs[pc]) begin
+      int repeats = 0;
+      int clocks;
+      foreach (update_bank_refpbs[pc][bank])
+      if (update_bank_refpbs[pc][bank] - 1 > repeats) repeats = update_bank_refpbs[pc][bank] - 1;
+      clocks = update_refabs[pc] * REFAB_CLOCKS + update_refpbs[pc] * REFPB_CLOCKS +
+          repeats * REFPB_REPEAT_CLOCKS;
+      if (clocks > refresh) refresh = clocks;
+    end
+    return RSD_UPDATE_ACK_MAX + refresh;
+  endfunction
+
+  function automatic void clear_update_counts();
+    update_refabs = '{default: 0};
+    update_refpbs = '{default: 0};
+    foreach (update_bank_refpbs[pc]) update_bank_refpbs[pc].delete();
   endfunction
 
   function automatic void update_checks();
@@ -350,8 +371,19 @@ module rsd_phy_model #(
       end else if (!update_acked) begin
         update_wait++;
         for (int pc = 0; pc < RSD_NUM_PC; pc++)
-        if (phy_row_valid[pc] && phy_row_cmd[pc*RSD_ROW_CMD_W+:RSD_ROW_CMD_W] == RSD_CMD_REFAB)
-          update_refabs[pc]++;
+        if (phy_row_valid[pc]) begin
+          if (phy_row_cmd[pc*RSD_ROW_CMD_W+:RSD_ROW_CMD_W] == RSD_CMD_REFAB) update_refabs[pc]++;
+          if (phy_row_cmd[pc*RSD_ROW_CMD_W+:RSD_ROW_CMD_W] == RSD_CMD_REFPB) begin
+            int bank = {
+              phy_row_sid[pc*RSD_SID_W+:RSD_SID_W],
+              phy_row_bg[pc*RSD_BG_W+:RSD_BG_W],
+              phy_row_ba[pc*RSD_BA_W+:RSD_BA_W]
+            };
+            update_refpbs[pc]++;
+            if (update_bank_refpbs[pc].exists(bank)) update_bank_refpbs[pc][bank]++;
+            else update_bank_refpbs[pc][bank] = 1;
+          end
+        end
         if (update_wait == UPDATE_ACK_LIMIT + 1)
           rsd_tb_pkg::fail("phy", $sformatf("no phy_update_ack within %0d clocks", UPDATE_ACK_LIMIT
                            ));
@@ -363,9 +395,9 @@ module rsd_phy_model #(
         rsd_tb_pkg::fail(
             "phy",
             "phy_update_ack set without a request or past the clock after the request dropped");
-      update_acked  = 0;
-      update_wait   = 0;
-      update_refabs = '{default: 0};
+      update_acked = 0;
+      update_wait  = 0;
+      clear_update_counts();
     end
     prev_update_req = phy_update_req;
     if (phy_update_ack && any_command())
@@ -440,7 +472,7 @@ module rsd_phy_model #(
       prev_update_req = 0;
       update_acked = 0;
       update_wait = 0;
-      update_refabs = '{default: 0};
+      clear_update_counts();
       dev_stop_refresh();
       writes_owed.delete();
       reads_owed.delete();

@@ -409,6 +409,58 @@ module tb_phymodel;
     expect_errors_end("update ack after one REFab past 96 clocks plus tRFCab");
     next_clock(RSD_TRFCAB_PS / RSD_CLOCK_PS + 1);
 
+    // REFpb terms of the ack bound
+    errors_before = rsd_tb_pkg::error_count;
+    fork
+      u_phy.phy_update(10);
+      begin
+        while (!phy_update_req) @(posedge clk);
+        row(1, RSD_CMD_REFPB, 0, 0, 1);
+        next_clock(4);
+        row(1, RSD_CMD_REFPB, 0, 0, 2);
+        next_clock(RSD_UPDATE_ACK_MAX + 2 * 8 - 10);
+        phy_update_ack <= 1;
+        while (phy_update_req) @(posedge clk);
+        phy_update_ack <= 0;
+      end
+    join
+    expect_clean("update ack after two REFpb within 96 clocks plus 8 per REFpb", errors_before);
+
+    next_clock(RSD_TRFCPB_PS / RSD_CLOCK_PS + 1);
+    expect_errors_begin();
+    fork
+      u_phy.phy_update(10);
+      begin
+        while (!phy_update_req) @(posedge clk);
+        row(1, RSD_CMD_REFPB, 0, 0, 1);
+        next_clock(4);
+        row(1, RSD_CMD_REFPB, 0, 0, 2);
+        next_clock(RSD_UPDATE_ACK_MAX + 2 * 8 + 6);
+        phy_update_ack <= 1;
+        while (phy_update_req) @(posedge clk);
+        phy_update_ack <= 0;
+      end
+    join
+    expect_errors_end("update ack after two REFpb past 96 clocks plus 8 per REFpb");
+
+    next_clock(RSD_TRFCPB_PS / RSD_CLOCK_PS + 1);
+    errors_before = rsd_tb_pkg::error_count;
+    fork
+      u_phy.phy_update(10);
+      begin
+        while (!phy_update_req) @(posedge clk);
+        row(1, RSD_CMD_REFPB, 0, 0, 3);
+        next_clock(RSD_TRFCPB_PS / RSD_CLOCK_PS + 1);
+        row(1, RSD_CMD_REFPB, 0, 0, 3);
+        next_clock(RSD_UPDATE_ACK_MAX + 2 * 8 - 10);
+        phy_update_ack <= 1;
+        while (phy_update_req) @(posedge clk);
+        phy_update_ack <= 0;
+      end
+    join
+    expect_clean("update ack after two REFpb of one bank within the bound with tRFCpb", errors_before);
+    next_clock(RSD_TRFCPB_PS / RSD_CLOCK_PS + 1);
+
     u_phy.refresh_start();
     report("refresh start raises the debt to the forced level", u_phy.refresh_debt(0, 0) == 6,
            $sformatf("debt %0d", u_phy.refresh_debt(0, 0)));
