@@ -88,6 +88,10 @@ module rsd_ctrl_tests #(
   localparam int ACK_BOUND = 96;  // clocks, no bank at the forced level
   localparam int REFAB_CLOCKS = 140;  // tRFCab
   localparam int ACK_BOUND_MAX = 516;
+  localparam int REFPB_CLOCKS = 8;  // a PRE and a REFpb before the ack
+  localparam int TRFCPB_CLOCKS = 64;
+  // No PHY update ack after three REFab and two REFpb for every bank of a PC
+  localparam int PHY_ACK_WATCHDOG = ACK_BOUND + 3 * REFAB_CLOCKS + 2 * TRFCPB_CLOCKS + NUM_BANKS * REFPB_CLOCKS;
   localparam int UPDATE_HOLD_MAX = 400;  // 1 us
   localparam int DEFAULT_WAIT = 149;  // tRFCab plus WR to PRE in whole clocks
   localparam int DEFAULT_TMRD_WAIT = 6;
@@ -309,6 +313,7 @@ module rsd_ctrl_tests #(
   int update_refabs[NUM_PC];
   int update_forced[NUM_PC];  // banks at the forced level when the request rose, for the log
   int update_refpbs[NUM_PC];
+  int update_bank_refpbs[NUM_PC][64];
   int update_latency[$];
   int update_bound[$];
   bit prev_update_req = 0;
@@ -363,10 +368,18 @@ module rsd_ctrl_tests #(
   initial clear_monitor();
 
   function automatic int current_ack_bound();
-    int refabs = (update_refabs[0] > update_refabs[1]) ? update_refabs[0] : update_refabs[1];
-    // Each REFab before the ack can wait tRFCab for the one before it, the first for the table's last.
-    int bound = ACK_BOUND + refabs * REFAB_CLOCKS;
-    return (bound > ACK_BOUND_MAX) ? ACK_BOUND_MAX : bound;
+    int refresh = 0;
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      int repeats = 0;
+      int clocks;
+      for (int bank = 0; bank < 64; bank++)
+        if (update_bank_refpbs[pc][bank] - 1 > repeats) repeats = update_bank_refpbs[pc][bank] - 1;
+      // Each REFab can wait tRFCab for the one before it, the first for the table's last. Each REFpb can
+      // need a PRE first, and a repeated REFpb of one bank waits tRFCpb.
+      clocks = update_refabs[pc] * REFAB_CLOCKS + update_refpbs[pc] * REFPB_CLOCKS + repeats * TRFCPB_CLOCKS;
+      if (clocks > refresh) refresh = clocks;
+    end
+    return ACK_BOUND + refresh;
   endfunction
 
   always @(posedge tb_top.clk) begin
@@ -422,7 +435,10 @@ module rsd_ctrl_tests #(
           if (event_.cmd == CMD_REFPB) bank_refreshes[pc][event_.bank]++;
           if (event_.cmd == CMD_REFAB) for (int bank = 0; bank < 64; bank++) bank_refreshes[pc][bank]++;
           if (event_.cmd == CMD_REFAB && update_open && !update_acked) update_refabs[pc]++;
-          if (event_.cmd == CMD_REFPB && update_open && !update_acked) update_refpbs[pc]++;
+          if (event_.cmd == CMD_REFPB && update_open && !update_acked) begin
+            update_refpbs[pc]++;
+            update_bank_refpbs[pc][event_.bank]++;
+          end
           if (event_.cmd == CMD_SRE) sre_clocks[pc].push_back(cycle);
           if (event_.cmd == CMD_SRX) srx_clocks[pc].push_back(cycle);
 
@@ -466,6 +482,7 @@ module rsd_ctrl_tests #(
         update_start = cycle;
         update_refabs = '{default: 0};
         update_refpbs = '{default: 0};
+        update_bank_refpbs = '{default: '{default: 0}};
         for (int pc = 0; pc < NUM_PC; pc++) begin
           update_forced[pc] = 0;
           for (int bank = 0; bank < NUM_BANKS; bank++)
@@ -484,8 +501,8 @@ module rsd_ctrl_tests #(
                                  current_ack_bound(), update_refabs[0], update_refabs[1], update_refpbs[0],
                                  update_refpbs[1], update_forced[0], update_forced[1]));
       end
-      if (update_open && !update_acked && cycle - update_start == ACK_BOUND_MAX + 1)
-        fail("ctrl", $sformatf("no phy_update_ack within %0d clocks", ACK_BOUND_MAX));
+      if (update_open && !update_acked && cycle - update_start == PHY_ACK_WATCHDOG + 1)
+        fail("ctrl", $sformatf("no phy_update_ack within %0d clocks", PHY_ACK_WATCHDOG));
       if (!tb_top.phy_update_req && prev_update_req) update_open = 0;
       if (tb_top.phy_update_ack && any_command) begin
         commands_in_update++;
@@ -1280,7 +1297,7 @@ module rsd_ctrl_tests #(
       do begin
         @(posedge tb_top.clk);
         held++;
-      end while (!tb_top.phy_update_ack && held <= ACK_BOUND_MAX + 4);
+      end while (!tb_top.phy_update_ack && held <= PHY_ACK_WATCHDOG + 4);
       while (held < total_clocks) begin
         @(posedge tb_top.clk);
         held++;
