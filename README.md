@@ -105,10 +105,14 @@ Synthesis at 48 banks and depth 32, slow corner, 400 MHz (2,500 ps):
 | rsd_ref | 11,092 | 1,365.0 | | synth-rsd_pc |
 | rsd_rmw | 4,900 | 527.1 | | synth-rsd_pc |
 | rsd_axi | 86,697 (1 macro) | 12,296.2 | +178.2 ps | synth-rsd_axi |
-| rsd_init | 6,509 | 841.6 | +46.0 ps | synth-rsd_init |
-| rsd_csr | 8,288 | 1,112.7 | -234.5 ps | synth-rsd_csr |
+| rsd_init | 6,551 | 846.9 | +48.8 ps | synth-rsd_init |
+| rsd_csr | 11,308 | 1,595.8 | +160.6 ps | synth-rsd_csr |
 
-SYNTH_NOTE
+The rsd_pc run predates the row-candidate change of stages 1 and 2 of rsd_sched, the idle-bank REFpb
+preference of rsd_ref and the flop-driven init controls, and rsd_axi was timed on the RTL before this
+release's changes, which did not touch it. Synthesis runs time data pins only, because resets are buffered at
+placement. In a run of one module the SDC puts 40% of the clock on each port of that module, and 10% on the
+inputs that a flop drives inside rsd_hbmc, as its comments list.
 
 Layout at 16 banks and depth 8 (make pnr, WC and BC corners):
 
@@ -142,8 +146,7 @@ Tests marked known in the test lists run in every CI run, and their failure does
   registers, from the same flop to the write-buffer macro addresses (33 levels, one gate driving 48 macro pins
   before placement buffers it). That run predates the row-candidate change in rsd_sched (stage 1 and stage 2),
   the idle-bank REFpb preference in rsd_ref and the rsd_csr and rsd_init changes, which have not been timed
-  in rsd_pc. make synth-rsd_csr misses by 234.5 ps on the combinational path from the APB address to the
-  init-table write data (CSR_NOTE).
+  in rsd_pc.
 - make pnr has laid out rsd_rmw and rsd_ref only, both clean at WC and BC. rsd_init stops in clock-tree
   synthesis, where hold repair reaches the tool's buffer limit: the SDC's 50 ps clock uncertainty applies to
   hold as well as setup, and HOLD_SLACK_MARGIN adds 20 ps, so short feedback paths fail hold with an ideal
