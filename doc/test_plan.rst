@@ -162,6 +162,9 @@ Checkers and monitors in every top-level run
 - rsd_init_checker fails when a table request to a PC is held for more than max(1, h(T) - 2) clocks, with T
   the largest of tRFCab, tMRD, tRP and six slots, when a PC acknowledges a table command it was not asked for,
   or when the request changes before its acknowledge.
+- rsd_sched_hold_checker fails when a column command names the bank of a forced PRE request in the clock
+  after that request, or any bank in the clock after a forced PREA request, because a forced refresh keeps
+  column commands away from its banks. It is bound into the rsd_sched bench as well.
 - rsd_sr_checker fails on an SRE in clock t while a request handshaked at the AXI port in clock t - 2 or
   earlier is still outstanding.
 - rsd_slot_monitor counts every empty column slot of each PC under one cause (channel stop, no candidate,
