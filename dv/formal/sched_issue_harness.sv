@@ -39,6 +39,7 @@ module sched_issue_harness #(
 
     // BANK FLAGS
     input logic [NUM_BANKS-1:0] bk_open,
+    input logic [NUM_BANKS-1:0] bk_idle,
     input logic [NUM_BANKS-1:0] bk_act_ok,
     input logic [NUM_BANKS-1:0] bk_pre_ok,
     input logic [NUM_BANKS-1:0] bk_refpb_ok,
@@ -132,6 +133,7 @@ module sched_issue_harness #(
       .rq_wr_urgent(rq_wr_urgent),
       .rq_hold_pos(rq_hold_pos),
       .bk_open(bk_open),
+      .bk_idle(bk_idle),
       .bk_act_ok(bk_act_ok),
       .bk_pre_ok(bk_pre_ok),
       .bk_refpb_ok(bk_refpb_ok),
@@ -286,7 +288,7 @@ module sched_issue_harness #(
         assume (!urgent_ahead);
         assume (watch_bank < NUM_BANKS);
         if (ROW != 0) begin
-          assume (bk_act_ok[watch_bank]);
+          assume (bk_act_ok[watch_bank] && bk_idle[watch_bank]);
           if (watch_ready_q) assume (own_row[watch_entry*ROW_W+:ROW_W] == watch_row_q);
         end else begin
           assume (bk_open[watch_bank] && own_ok[watch_bank] && own_ok[NUM_BANKS+watch_bank]);

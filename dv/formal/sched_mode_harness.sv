@@ -36,6 +36,7 @@ module sched_mode_harness #(
 
     // BANK FLAGS
     input logic [NUM_BANKS-1:0] bk_open,
+    input logic [NUM_BANKS-1:0] bk_idle,
     input logic [NUM_BANKS-1:0] bk_act_ok,
     input logic [NUM_BANKS-1:0] bk_pre_ok,
     input logic [NUM_BANKS-1:0] bk_refpb_ok,
@@ -126,6 +127,7 @@ module sched_mode_harness #(
       .rq_wr_urgent(rq_wr_urgent),
       .rq_hold_pos(rq_hold_pos),
       .bk_open(bk_open),
+      .bk_idle(bk_idle),
       .bk_act_ok(bk_act_ok),
       .bk_pre_ok(bk_pre_ok),
       .bk_refpb_ok(bk_refpb_ok),
