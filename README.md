@@ -87,11 +87,11 @@ size) is not laid out, because its parts take their sizes from rsd_axi's own par
 | mixed traffic, data-bus use | 80% | 77.4% | test (mixed 48 32) |
 | gather, random 32 B reads | 30% of peak | 24.6% at 0.49 ACT per clock per PC, 0.98 AR per clock | test (gather 48 32) |
 | gather, worst read wait | below the age cap (4,096 clocks) | 242 clocks | test (gather 48 32) |
-| PHY update ack | ACK_BOUND_TEXT | no miss in any test, both sizes | test (update_phy, update_ctrl, age_random, case_update_back_to_back) |
-| line and branch coverage | 90% each | COV_TEXT | coverage |
-| cover points of the test plan | every one hit | COVPOINT_TEXT | coverage |
-| proofs | every job PASS | FORMAL_TEXT | formal |
-| mutants | every row killed, at most two waived | MUTANT_TEXT | mutants-ci |
+| PHY update ack | the stated bound: 96 clocks plus 140 per REFab, 8 per REFpb and 64 per repeated REFpb of one bank | no miss in any test, both sizes | test (update_phy, update_ctrl, age_random, case_update_back_to_back) |
+| line and branch coverage | 90% each | 99.9% of lines, 99.5% of branches, three exclusions with their reasons | coverage |
+| cover points of the test plan | every one hit | 55 of 55 | coverage |
+| proofs | every job PASS | 13 of 14 jobs PASS, row_urgent fails (see the known issues) | formal |
+| mutants | every row killed, at most two waived | 30 of 30 killed, none waived | mutants-ci, mutants |
 | CI run (.ci/run) on a clean clone | under 90 minutes on 2 cores | CI_TEXT | .ci/run |
 
 Synthesis at 48 banks and depth 32, slow corner, 400 MHz (2,500 ps):
@@ -165,10 +165,21 @@ Tests marked known in the test lists run in every CI run, and their failure does
 - The derivation of S may be too small where a same-group timing is programmed below its other-group partner,
   which the registers then treat as the other-group value: its turnaround term uses only WR to RD of the same
   group and its ACT term only tRRDL.
+- S counts two controller-update quiesces of 96 clocks, but a quiesce also waits for the forced REFpbs, whose
+  ack bound reaches 800 clocks at 48 banks. S may therefore be too small when banks are forced during a
+  controller-initiated update. No test shows it.
+- Unforced REFpbs can still go out during an update quiesce, and each lengthens the ack by up to 8 clocks
+  within the stated bound. rsd_ref can start a self-refresh entry during an update quiesce, which no test
+  covers. The tRFCpb term of the ack bound assumes the refresh chains of different banks run side by side,
+  which is argued in doc/interface.rst and not proven.
+- The formal job row_urgent fails on the scheduler as it stands. It was proven on the scheduler before the
+  row candidates became one per bank group, where an urgent read of a closed bank got its ACT within 3
+  clocks. With the rotating group order it fails at step 5, and a bound of 4 clocks is not proven by
+  induction either. It is listed in dv/formal/known.list, so make formal reports it as KNOWN.
 - The age bound is proven in parts. rq_age proves the ages and urgency of rsd_rq by induction. The scheduler
   jobs prove, under harness constraints (no refresh, initialization, stop or updates, and no urgent entry
   ahead of the watched one), the mode dwell, the column issue of a ready urgent entry and the ACT of a closed
-  bank. The PRE of an urgent miss, the readiness of the bank flags and refresh are not proven, and there is no
+  bank (the last no longer holds, see above). The PRE of an urgent miss, the readiness of the bank flags and refresh are not proven, and there is no
   end-to-end proof. Across bank groups the wait of a ready urgent entry grows with the urgent columns queued
   behind it (sched_groups), because slot 0 picks urgent groups by round robin, not by age.
 - axi_rob is bounded at depth 8. axi_rob_wait proves the 11-clock pick bound by induction, under the list
