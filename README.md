@@ -178,9 +178,9 @@ Tests marked known in the test lists run in every CI run, and their failure does
   induction either. It is listed in dv/formal/known.list, so make formal reports it as KNOWN.
 - The age bound is proven in parts. rq_age proves the ages and urgency of rsd_rq by induction. The scheduler
   jobs prove, under harness constraints (no refresh, initialization, stop or updates, and no urgent entry
-  ahead of the watched one), the mode dwell, the column issue of a ready urgent entry and the ACT of a closed
-  bank (the last no longer holds, see above). The PRE of an urgent miss, the readiness of the bank flags and refresh are not proven, and there is no
-  end-to-end proof. Across bank groups the wait of a ready urgent entry grows with the urgent columns queued
+  ahead of the watched one), the mode dwell and the column issue of a ready urgent entry. The ACT of a closed
+  bank (row_urgent) no longer holds, as above. The PRE of an urgent miss, the readiness of the bank flags and
+  refresh are not proven, and there is no end-to-end proof. Across bank groups the wait of a ready urgent entry grows with the urgent columns queued
   behind it (sched_groups), because slot 0 picks urgent groups by round robin, not by age.
 - axi_rob is bounded at depth 8. axi_rob_wait proves the 11-clock pick bound by induction, under the list
   lemmas that axi_rob checks to depth 8 only.
