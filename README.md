@@ -109,8 +109,8 @@ Synthesis at 48 banks and depth 32, slow corner, 400 MHz (2,500 ps):
 | rsd_csr | 11,308 | 1,595.8 | +160.6 ps | synth-rsd_csr |
 
 The rsd_pc run predates the row-candidate change of stages 1 and 2 of rsd_sched, the idle-bank REFpb
-preference of rsd_ref and the flop-driven init controls, and rsd_axi was timed on the RTL before this
-release's changes, which did not touch it. Synthesis runs time data pins only, because resets are buffered at
+preference of rsd_ref and the flop-driven init controls. rsd_axi was timed before the changes to the other
+units, none of which touch it. Synthesis runs time data pins only, because resets are buffered at
 placement. In a run of one module the SDC puts 40% of the clock on each port of that module, and 10% on the
 inputs that a flop drives inside rsd_hbmc, as its comments list.
 
