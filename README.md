@@ -92,7 +92,7 @@ size) is not laid out, because its parts take their sizes from rsd_axi's own par
 | cover points of the test plan | every one hit | 55 of 55 | coverage |
 | proofs | every job PASS | 13 of 14 jobs PASS, row_urgent fails (see the known issues) | formal |
 | mutants | every row killed, at most two waived | 30 of 30 killed, none waived | mutants-ci, mutants |
-| CI run (.ci/run) on a clean clone | under 90 minutes on 2 cores | CI_TEXT | .ci/run |
+| CI run (.ci/run) on a clean clone | under 90 minutes on 2 cores | 28.3 minutes on 8 cores, 155 CPU-minutes; not measured on 2 cores | .ci/run |
 
 Synthesis at 48 banks and depth 32, slow corner, 400 MHz (2,500 ps):
 
@@ -196,4 +196,6 @@ Tests marked known in the test lists run in every CI run, and their failure does
 - A pseudo-channel enters self-refresh only while the whole AXI port has nothing outstanding, because the
   pseudo-channel of a request is known only after its split. Traffic to the other pseudo-channel, or R and B
   responses the master holds back, keep it out of self-refresh.
-- CI_KNOWN
+- .ci/run has not been measured on two cores. On a clean clone with 8 cores it took 28.3 minutes and 155
+  CPU-minutes (lint 348 CPU-s, elab 238, test 6,041, formal 580, mutants-ci 2,100), so two cores need at least
+  78 minutes with both busy throughout, which leaves little room under the 90-minute aim.
