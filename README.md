@@ -229,8 +229,7 @@ Tests marked known in the test lists run in every CI run, and their failure does
   (3,781 clocks at depth 32 and 1,525 at depth 8 with the default set, so entries turn urgent after 315
   clocks at the default cap and depth 32). A setting without a bound sets ERROR.AGE_BOUND. That includes every
   timing set in which one chunk needs more than 30 clocks of a read/write window, among them both programmed
-  sets of the registers test, so registers checks no wait after its first traffic phase (its line at 48
-  banks and depth 32 passes and stays marked known for this reason), and an UPDATE_INTERVAL
+  sets of the registers test, so registers checks no wait after its first traffic phase, and an UPDATE_INTERVAL
   between 1 and S - 1, so update_ctrl at 48 banks and depth 32 (UPDATE_INTERVAL of 3,000) checks no wait.
 - Unforced REFpbs can still go out during a PHY update quiesce, and each lengthens the ack by up to 8 clocks
   within the stated bound. A self-refresh entry can fall due during an update quiesce. The PHY model fails an
