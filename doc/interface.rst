@@ -344,9 +344,8 @@ Every burst type and size is supported. A burst is split into chunks. A chunk is
 of the burst that fall in one 128-byte block, so a FIXED burst is one chunk and a WRAP burst that returns to its
 first block makes a second chunk there.
 
-- Read data. Every R beat carries the whole 128-byte block of its address on all lanes, so a narrow beat has
-  its bytes on the lanes of its address and the other lanes hold the rest of the block. Only the bytes of the
-  beat's own address range are checked against the model. RLAST is set on the last beat of the burst.
+- Read data. An R beat carries its bytes on the lanes of its address, and the other lanes are undefined.
+  RLAST is set on the last beat of the burst.
 - Write data. A later beat of one chunk overwrites earlier bytes of that chunk. Bytes with clear strobes are not
   written. A chunk with no strobe set does not reach the DRAM.
 - B is sent once every chunk of the burst has been accepted by a pseudo-channel queue. B responses follow AW
@@ -820,9 +819,10 @@ The spacing at the PHY port is exact, so that it can be checked:
 A wait of N clocks therefore adds exactly N clocks between the commands before and after it. A wait of zero
 acts as a wait of one clock.
 
-Only the previous command entry can hold a command back, and the longest limit it can start is tRFCab, tMRD
-or tRP, or the six slots a PREA precharges at least. With T the largest of these in slots, each PC therefore
-issues a command entry at most max(3, h(T)) clocks after R plus the waits before it, where h(T) = ceil(T / 2).
+A command entry waits for every limit that an earlier entry started (tRP from the PREA that closed the banks,
+tRFCab from the last REFab, tMRD from the last MRS). Every such limit started no later than R. With T the
+largest of tRFCab, tMRD and tRP, or the six slots a PREA precharges at least, each PC therefore issues a
+command entry at most max(3, h(T)) clocks after R plus the waits before it, where h(T) = ceil(T / 2).
 Inside the controller the table request to a PC rises one clock before the earliest issue clock, and it is
 held for at most max(1, h(T) - 2) clocks before that PC acknowledges it. With the default set T is 280 slots
 and the bound is 138 clocks.
