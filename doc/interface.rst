@@ -137,17 +137,20 @@ PHY contract
   constant latency L after the command. L is chosen by the PHY between 4 and 24 clocks and may change only while
   an update is acknowledged. Read data arrives only for issued reads, in command order.
 - The PHY raises phy_init_complete once after reset and keeps it set. No command is issued before it is set.
+- At a reset of the block the PHY drops the read data it owes and ends any update.
 - PHY-initiated update. The PHY raises phy_update_req and holds it. The controller stops issuing new commands,
   lets every forced refresh go out until no bank is at the forced level, waits until no read data and no
-  write data is owed, and then raises phy_update_ack. The ack comes within the bound given below. While
-  phy_update_ack is set no command is issued. The PHY drops phy_update_req when the update is done, and the
-  controller drops phy_update_ack in the next clock and resumes. The PHY may hold one update for at most
-  1 us.
+  write data is owed, and then raises phy_update_ack. No ACT, RD, WR or MRS goes out from the second clock
+  after phy_update_req rises, and from then on a PRE goes out only for refresh. The ack comes within the
+  bound given below. While phy_update_ack is set no command is issued. The PHY drops phy_update_req when
+  the update is done, and the controller drops phy_update_ack in the next clock and resumes. The PHY may hold
+  one update for at most 1 us.
 - Controller-initiated update. The update falls due when the interval count of doc/registers.rst reaches
   UPDATE_INTERVAL. It starts in the first clock from the due clock on in which no bank of either PC was at
   the forced level in the clock before, because the forced flags are registered from the debts. The
   controller then stops issuing new commands, waits until no read data and no write data is owed, raises
-  ctrl_update_req, and waits for ctrl_update_ack. It issues nothing while the request is set and drops the
+  ctrl_update_req, and waits for ctrl_update_ack. As for a PHY request, no ACT, RD, WR or MRS goes out from
+  the second clock after the start. The controller issues nothing while the request is set and drops the
   request in the clock after it sees the ack. The PHY raises ctrl_update_ack within 1 us of the rise of
   ctrl_update_req. ctrl_update_req rises within the acknowledge bound below, counted from the due clock in
   place of clock r.
@@ -160,8 +163,9 @@ PHY contract
 
   - A PHY request seen in the clock in which a due controller update would start goes first.
   - A PHY request that rises after a controller update has started, in its quiesce or while
-    ctrl_update_req is set, waits for the whole controller update. Its ack bound counts from the clock
-    after ctrl_update_req drops, in place of clock r. The quiesce is not handed to the PHY update, because
+    ctrl_update_req is set, waits for the whole controller update. It is then handled as one that rises in
+    the clock after ctrl_update_req drops, so commands can go out in that clock and the next, and its ack
+    bound counts from that clock in place of clock r. The quiesce is not handed to the PHY update, because
     its clocks count in the age wait, and a PHY that raised its requests inside repeated quiesces could
     then add them without limit.
   - A controller update that falls due during a PHY update, from the clock phy_update_req rises to the
@@ -768,9 +772,9 @@ Reset
 Reset clears every queue and the reorder state. Requests in flight are lost, including posted writes whose B
 has been sent. The DRAM contents are not reset, and the DRAM may be in the middle of a command, so the default
 initialization sequence begins with a wait that covers tRFCab and write recovery and then a PREA. The release of rst_n
-reaches the logic through a two-flop synchronizer, so the block stays in reset for two more clocks. The APB
-port holds PREADY low in that time, so an access presented in the first clock after reset completes once the
-registers are out of reset. The AXI channels stay not ready until READY is set.
+reaches the logic through a two-flop synchronizer. PREADY rises after the third rising edge of clk that samples
+rst_n high, so an access presented in the first clock after reset completes once the registers are out of
+reset. The AXI channels stay not ready until READY is set.
 
 Initialization
 ~~~~~~~~~~~~~~

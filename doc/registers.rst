@@ -3,9 +3,9 @@ Registers
 
 The register block sits on the APB4 port. Every register is 32 bits wide at a word-aligned offset, and every
 access completes without wait states once the block is out of reset. Reserved bits read as zero and ignore
-writes. PREADY is low while the block is held in reset, which lasts two clocks after rst_n is released because
-the release passes a synchronizer, so an access in the first clock after reset waits for it. An access to an
-unmapped offset, a write to a read-only register, a write to a locked register, and a write that would leave
+writes. PREADY is low while the block is held in reset, and the specification's reset section gives the clock
+in which it rises, so an access in the first clock after reset waits for it. An access to an unmapped offset,
+a write to a read-only register, a write to a locked register, and a write that would leave
 RMW_RESERVE at zero end with PSLVERR and change nothing.
 
 Byte strobes apply to every writable register. A byte lane whose PSTRB bit is clear changes nothing: its bits
