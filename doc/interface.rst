@@ -621,9 +621,9 @@ from before the reset is paid first.
 Ticks and rate
 ~~~~~~~~~~~~~~
 
-The rate is 1x below 85 C, 2x from 85 C and 4x from 95 C, with 2 C of hysteresis on the way down. The
-thresholds and the hysteresis are fields of TEMP. The rate takes the temperature input of the previous clock
-and is shown in STATUS.
+The rate is 1x below 85 C, 2x from 85 C and 4x from 95 C. On the way down the rate falls back only below
+the threshold minus the hysteresis (2 C), clamped at zero. The thresholds and the hysteresis are fields of
+TEMP. The rate takes the temperature input of the previous clock and is shown in STATUS.
 
 The interval at a rate is tREFI (in slots) shifted right by the rate code plus one, in clocks. With the default
 tREFI of 3,120 slots this is 1,560 clocks at 1x, 780 at 2x and 390 at 4x.
@@ -716,6 +716,7 @@ Entry sequence
    a bank is open) while more than 40 banks owe refresh and every bank is above -8, because one REFab then
    takes less time than a REFpb to each owed bank (tRFCab over tRREFD in the default set). Otherwise it issues
    REFpb (after a PRE when the bank is open) in the order of the previous section. No pull-in runs.
+   During an entry, step 1 replaces the all-bank fallback.
 2. It closes every bank with a PREA when any bank is open.
 3. It issues SRE once every bank is closed and the timing set allows it.
 
