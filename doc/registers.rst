@@ -33,6 +33,14 @@ Offset  Register         Access Reset    Fields
 0x014   CONFIG           RO     build    7:0 NUM_BANKS, 15:8 QUEUE_DEPTH, 19:16 AXI_ID_W, 23:20 ROW_W
 ======= ================ ====== ======== =================================================================
 
+IN_UPDATE is set from the first clock of an update's quiesce, which is the clock after the update starts
+(clock r of the specification's PHY contract for a PHY request), to the clock in which phy_update_ack or
+ctrl_update_req drops, both included.
+
+A decode error sets DECODE and DECODE_ADDR before the first R beat of its read burst is presented, or at the
+latest in the clock after the B of its write burst is first presented. Of a read and a write decode error
+that arrive close together, either may be recorded last, so DECODE_ADDR can hold either address.
+
 Timing
 ------
 
@@ -110,8 +118,9 @@ Offset  Register         Access Reset      Fields
 The WATERMARK and RMW_RESERVE fields are six bits wide at every queue depth, and a value above QUEUE_DEPTH
 acts as QUEUE_DEPTH.
 
-The update interval counts clocks from READY or from the end of the last controller-initiated update, and it
-pauses while any update is under way. A write to UPDATE_INTERVAL applies at once to the clocks already counted,
+The update interval counts the clocks in which READY is set, and it pauses in exactly the clocks in which
+IN_UPDATE is set. The count runs while UPDATE_INTERVAL is zero, and it restarts from zero at the end of each
+controller-initiated update. A write to UPDATE_INTERVAL applies at once to the clocks already counted,
 so a value at or below the count starts an update in the next clock. The write does not cancel an update that
 has already started (IN_UPDATE set).
 
@@ -140,15 +149,16 @@ below S the threshold is zero, and the AGE_CAP error still reports every request
 Initialization table
 --------------------
 
-Thirty-two registers at 0x100 + 4 * n hold the table entries, in the format given in the specification. They
-reset to the default table and are locked from INIT_START.
+Thirty-two registers at 0x100 + 4 * n hold the table entries, in the format given in the specification. Entries
+0 to 11 reset to the default table and entries 12 to 31 to zero, and all are locked from INIT_START.
 
 Activity counters
 -----------------
 
-Twelve read-only counters per pseudo-channel sit at 0x200 + 0x40 * PC + 4 * n. They count up and wrap at 2^32,
-and CTRL.COUNTER_CLEAR clears all of them. FORWARDS and MERGES count their events one clock later than the
-other counters.
+Twelve read-only counters per pseudo-channel sit at 0x200 + 0x40 * PC + 4 * n. They reset to zero, count up
+and wrap at 2^32, and CTRL.COUNTER_CLEAR clears all of them. Every command of a counted kind on the port
+counts, those of the initialization table included. FORWARDS and MERGES count their events one clock later
+than the other counters. The counts of the clock in which a COUNTER_CLEAR write completes are dropped.
 
 === =============== ======================================================
 n   Counter         Counts
