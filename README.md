@@ -96,6 +96,18 @@ top level are left out of its layout.
 | mutants | every row killed, at most two waived | 30 of 30 killed, none waived | mutants-ci, mutants |
 | CI run (.ci/run) on a clean clone | under 90 minutes on 2 cores | 45.1 minutes on 6 cores (taskset), 221 CPU-minutes, so at least 111 minutes on 2 cores (not met) | .ci/run |
 
+The use-case figures are measured at 48 banks and depth 32, the size the targets apply to. At 16 banks and
+depth 8 the eight read entries of a pseudo-channel cannot cover the read latency. In all three the PHY model
+returns read data L = 9 clocks after the RD, and the AXI master drives this stimulus:
+
+- stream: 128-byte reads to consecutive addresses, IDs 0 to 15 in turn, with a new AR queued whenever 8 or
+  fewer wait at the master.
+- mixed: 128-byte requests, eight to each row and rows drawn over all banks, with the direction drawn per
+  request (one in three a write), so the requests of a row mix reads and writes. IDs are drawn from 0 to 31,
+  and the next row's eight requests are queued whenever 48 or fewer AR, AW and W transfers wait at the master.
+- gather: 32-byte reads to random mapped addresses, IDs drawn from 0 to 255, with a new AR queued whenever 16
+  or fewer wait at the master.
+
 Synthesis at 48 banks and depth 32, slow corner, 400 MHz (2,500 ps):
 
 | unit | cells | area (um2) | worst setup slack | make target |
