@@ -137,17 +137,20 @@ PHY contract
   constant latency L after the command. L is chosen by the PHY between 4 and 24 clocks and may change only while
   an update is acknowledged. Read data arrives only for issued reads, in command order.
 - The PHY raises phy_init_complete once after reset and keeps it set. No command is issued before it is set.
+- At a reset of the block the PHY drops the read data it owes and ends any update.
 - PHY-initiated update. The PHY raises phy_update_req and holds it. The controller stops issuing new commands,
   lets every forced refresh go out until no bank is at the forced level, waits until no read data and no
-  write data is owed, and then raises phy_update_ack. The ack comes within the bound given below. While
-  phy_update_ack is set no command is issued. The PHY drops phy_update_req when the update is done, and the
-  controller drops phy_update_ack in the next clock and resumes. The PHY may hold one update for at most
-  1 us.
+  write data is owed, and then raises phy_update_ack. No ACT, RD, WR or MRS goes out from the second clock
+  after phy_update_req rises, and from then on a PRE goes out only for refresh. The ack comes within the
+  bound given below. While phy_update_ack is set no command is issued. The PHY drops phy_update_req when
+  the update is done, and the controller drops phy_update_ack in the next clock and resumes. The PHY may hold
+  one update for at most 1 us.
 - Controller-initiated update. The update falls due when the interval count of doc/registers.rst reaches
   UPDATE_INTERVAL. It starts in the first clock from the due clock on in which no bank of either PC was at
   the forced level in the clock before, because the forced flags are registered from the debts. The
   controller then stops issuing new commands, waits until no read data and no write data is owed, raises
-  ctrl_update_req, and waits for ctrl_update_ack. It issues nothing while the request is set and drops the
+  ctrl_update_req, and waits for ctrl_update_ack. As for a PHY request, no ACT, RD, WR or MRS goes out from
+  the second clock after the start. The controller issues nothing while the request is set and drops the
   request in the clock after it sees the ack. The PHY raises ctrl_update_ack within 1 us of the rise of
   ctrl_update_req. ctrl_update_req rises within the acknowledge bound below, counted from the due clock in
   place of clock r.
@@ -160,8 +163,9 @@ PHY contract
 
   - A PHY request seen in the clock in which a due controller update would start goes first.
   - A PHY request that rises after a controller update has started, in its quiesce or while
-    ctrl_update_req is set, waits for the whole controller update. Its ack bound counts from the clock
-    after ctrl_update_req drops, in place of clock r. The quiesce is not handed to the PHY update, because
+    ctrl_update_req is set, waits for the whole controller update. It is then handled as one that rises in
+    the clock after ctrl_update_req drops, so commands can go out in that clock and the next, and its ack
+    bound counts from that clock in place of clock r. The quiesce is not handed to the PHY update, because
     its clocks count in the age wait, and a PHY that raised its requests inside repeated quiesces could
     then add them without limit.
   - A controller update that falls due during a PHY update, from the clock phy_update_req rises to the
@@ -344,9 +348,8 @@ Every burst type and size is supported. A burst is split into chunks. A chunk is
 of the burst that fall in one 128-byte block, so a FIXED burst is one chunk and a WRAP burst that returns to its
 first block makes a second chunk there.
 
-- Read data. Every R beat carries the whole 128-byte block of its address on all lanes, so a narrow beat has
-  its bytes on the lanes of its address and the other lanes hold the rest of the block. Only the bytes of the
-  beat's own address range are checked against the model. RLAST is set on the last beat of the burst.
+- Read data. An R beat carries its bytes on the lanes of its address, and the other lanes are undefined.
+  RLAST is set on the last beat of the burst.
 - Write data. A later beat of one chunk overwrites earlier bytes of that chunk. Bytes with clear strobes are not
   written. A chunk with no strobe set does not reach the DRAM.
 - B is sent once every chunk of the burst has been accepted by a pseudo-channel queue. B responses follow AW
@@ -618,9 +621,9 @@ from before the reset is paid first.
 Ticks and rate
 ~~~~~~~~~~~~~~
 
-The rate is 1x below 85 C, 2x from 85 C and 4x from 95 C, with 2 C of hysteresis on the way down. The
-thresholds and the hysteresis are fields of TEMP. The rate takes the temperature input of the previous clock
-and is shown in STATUS.
+The rate is 1x below 85 C, 2x from 85 C and 4x from 95 C. On the way down the rate falls back only below
+the threshold minus the hysteresis (2 C), clamped at zero. The thresholds and the hysteresis are fields of
+TEMP. The rate takes the temperature input of the previous clock and is shown in STATUS.
 
 The interval at a rate is tREFI (in slots) shifted right by the rate code plus one, in clocks. With the default
 tREFI of 3,120 slots this is 1,560 clocks at 1x, 780 at 2x and 390 at 4x.
@@ -713,6 +716,7 @@ Entry sequence
    a bank is open) while more than 40 banks owe refresh and every bank is above -8, because one REFab then
    takes less time than a REFpb to each owed bank (tRFCab over tRREFD in the default set). Otherwise it issues
    REFpb (after a PRE when the bank is open) in the order of the previous section. No pull-in runs.
+   During an entry, step 1 replaces the all-bank fallback.
 2. It closes every bank with a PREA when any bank is open.
 3. It issues SRE once every bank is closed and the timing set allows it.
 
@@ -769,9 +773,9 @@ Reset
 Reset clears every queue and the reorder state. Requests in flight are lost, including posted writes whose B
 has been sent. The DRAM contents are not reset, and the DRAM may be in the middle of a command, so the default
 initialization sequence begins with a wait that covers tRFCab and write recovery and then a PREA. The release of rst_n
-reaches the logic through a two-flop synchronizer, so the block stays in reset for two more clocks. The APB
-port holds PREADY low in that time, so an access presented in the first clock after reset completes once the
-registers are out of reset. The AXI channels stay not ready until READY is set.
+reaches the logic through a two-flop synchronizer. PREADY rises after the third rising edge of clk that samples
+rst_n high, so an access presented in the first clock after reset completes once the registers are out of
+reset. The AXI channels stay not ready until READY is set.
 
 Initialization
 ~~~~~~~~~~~~~~
@@ -820,9 +824,10 @@ The spacing at the PHY port is exact, so that it can be checked:
 A wait of N clocks therefore adds exactly N clocks between the commands before and after it. A wait of zero
 acts as a wait of one clock.
 
-Only the previous command entry can hold a command back, and the longest limit it can start is tRFCab, tMRD
-or tRP, or the six slots a PREA precharges at least. With T the largest of these in slots, each PC therefore
-issues a command entry at most max(3, h(T)) clocks after R plus the waits before it, where h(T) = ceil(T / 2).
+A command entry waits for every limit that an earlier entry started (tRP from the PREA that closed the banks,
+tRFCab from the last REFab, tMRD from the last MRS). Every such limit started no later than R. With T the
+largest of tRFCab, tMRD and tRP, or the six slots a PREA precharges at least, each PC therefore issues a
+command entry at most max(3, h(T)) clocks after R plus the waits before it, where h(T) = ceil(T / 2).
 Inside the controller the table request to a PC rises one clock before the earliest issue clock, and it is
 held for at most max(1, h(T) - 2) clocks before that PC acknowledges it. With the default set T is 280 slots
 and the bound is 138 clocks.
