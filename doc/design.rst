@@ -105,6 +105,12 @@ clocks still shows as a stale candidate and tRRDL holds its group, so candidates
 the row slot busy. This also spreads the rows opened ahead of the columns over the bank groups, which the
 two column slots need.
 
+A PRE candidate is picked from a queue state two clocks old. If its bank took an ACT in the clock of that
+state, the hit bits of the new row are not in it yet, and the PRE could close the row before its first column.
+Stage 2 therefore carries the entry and direction of each row candidate, and stage 3 lets a PRE out only while
+the stage-1 registers, one clock newer, still ask for a PRE from that entry to that bank. Any later ACT needs
+the bank closed in one of the two states, so neither would ask for the PRE. This holds whatever tRAS is set to.
+
 A row that only the other direction still hits does not hold off a miss of the current mode. In read mode a
 read may close a row that only queued writes hit, and in write mode a write may close a row that only reads
 hit. The other direction opens no row in a bank where entries of the current mode wait, so the two

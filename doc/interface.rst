@@ -483,6 +483,10 @@ oldest one, taken from the current mode's direction when both directions have on
 that are legal in the clock, the row slot takes the first urgent one in this order, and otherwise the first
 one.
 
+A PRE for an entry is on the row slot three clocks after the queue state that picked it, and only if the entry
+still needs it in the queue state one clock later. The queue state of the clock of an ACT does not yet show the
+hits on the row it opens, so no row is precharged on that state alone, whatever tRAS holds.
+
 For example, when a read and a write to banks of one bank group each wait for a legal row command and neither
 is urgent, the one of the current mode goes first. The mode that decides is the one that selects the column
 commands of the same clock. When the two wait in different bank groups and neither is urgent, the order is

@@ -276,6 +276,9 @@ rsd_csr     strobe pattern on every writable register), exact table spacing in e
             ctrl_update_req drops)
 rsd_bank    timing sets skew (tRC below tRAS plus tRP), zero (limits of 0 and 1 slot), wide (sums past
             511 slots) and random, and a PREA after reset that starts tRP on every untouched bank
+rsd_sched   short_ras0, short_ras1 and short_ras2 (tRAS of 0, 1 and 2 slots on four rows of two banks
+            under the closed, open and adaptive policies: every entry is served within the watchdog,
+            and the timing checker holds tRAS to the programmed value)
 rsd_rq      age_hold and age_count (urgency and the age-cap error against the bench's own count)
 =========== ======================================================================================
 

@@ -368,6 +368,8 @@ module rsd_sched #(
   wire [NUM_ROW_CANDS*RSD_BANK_W-1:0] row_bank_s2;
   wire [NUM_ROW_CANDS*ROW_W-1:0] row_row_s2;
   wire [NUM_ROW_CANDS-1:0] row_urgent_s2;
+  wire [NUM_ROW_CANDS*ENTRY_W-1:0] row_entry_s2;
+  wire [NUM_ROW_CANDS-1:0] row_write_s2;
   wire idle_valid_s2;
   wire [RSD_BANK_W-1:0] idle_bank_s2;
 
@@ -415,6 +417,8 @@ module rsd_sched #(
       .row_bank_s2(row_bank_s2),
       .row_row_s2(row_row_s2),
       .row_urgent_s2(row_urgent_s2),
+      .row_entry_s2(row_entry_s2),
+      .row_write_s2(row_write_s2),
       .idle_valid_s2(idle_valid_s2),
       .idle_bank_s2(idle_bank_s2)
   );
@@ -433,6 +437,7 @@ module rsd_sched #(
 
   rsd_sched_row #(
       .NUM_BANKS(NUM_BANKS),
+      .QUEUE_DEPTH(QUEUE_DEPTH),
       .ROW_W(ROW_W)
   ) u_row (
       .clk(clk),
@@ -461,6 +466,12 @@ module rsd_sched #(
       .row_bank_s2(row_bank_s2),
       .row_row_s2(row_row_s2),
       .row_urgent_s2(row_urgent_s2),
+      .row_entry_s2(row_entry_s2),
+      .row_write_s2(row_write_s2),
+      .rd_pre_s1(rd_pre_s1),
+      .rd_bank_s1(rd_bank_s1),
+      .wr_pre_s1(wr_pre_s1),
+      .wr_bank_s1(wr_bank_s1),
       .idle_valid_s2(idle_valid_s2),
       .idle_bank_s2(idle_bank_s2),
       .row_next_pre(row_next_pre),

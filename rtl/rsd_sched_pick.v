@@ -43,6 +43,8 @@ module rsd_sched_pick #(
     row_bank_s2,
     row_row_s2,
     row_urgent_s2,
+    row_entry_s2,
+    row_write_s2,
     idle_valid_s2,
     idle_bank_s2
 );
@@ -56,7 +58,7 @@ module rsd_sched_pick #(
   localparam integer NUM_ROW_CANDS = NUM_GROUPS;  // one per bank group
   localparam integer GROUP_W = RSD_BG_W;
   localparam integer COL_PACK_W = ENTRY_W + RSD_CHUNK_COLS + RSD_BANK_W + RSD_CHUNK_W + 2;
-  localparam integer ROW_PACK_W = 1 + RSD_BANK_W + ROW_W + 1;
+  localparam integer ROW_PACK_W = 1 + RSD_BANK_W + ROW_W + 1 + ENTRY_W + 1;
 
   // Column candidate fields, low to high
   localparam integer CP_ENTRY = 0;
@@ -71,6 +73,8 @@ module rsd_sched_pick #(
   localparam integer RP_BANK = RP_ACT + 1;
   localparam integer RP_ROW = RP_BANK + RSD_BANK_W;
   localparam integer RP_URGENT = RP_ROW + ROW_W;
+  localparam integer RP_ENTRY = RP_URGENT + 1;
+  localparam integer RP_WRITE = RP_ENTRY + ENTRY_W;
 
   input wire clk;
   input wire rst_n;
@@ -122,6 +126,8 @@ module rsd_sched_pick #(
   output reg [NUM_ROW_CANDS*RSD_BANK_W-1:0] row_bank_s2;
   output reg [NUM_ROW_CANDS*ROW_W-1:0] row_row_s2;
   output reg [NUM_ROW_CANDS-1:0] row_urgent_s2;
+  output reg [NUM_ROW_CANDS*ENTRY_W-1:0] row_entry_s2;
+  output reg [NUM_ROW_CANDS-1:0] row_write_s2;
 
   // IDLE ROW TO CLOSE
   output reg idle_valid_s2;
@@ -166,12 +172,16 @@ module rsd_sched_pick #(
         NUMBER
       };
       assign rd_row_pack[gentry*ROW_PACK_W+:ROW_PACK_W] = {
+        1'b0,
+        NUMBER,
         rd_urgent_s1[gentry],
         rd_row_s1[gentry*ROW_W+:ROW_W],
         rd_bank_s1[gentry*RSD_BANK_W+:RSD_BANK_W],
         rd_act_s1[gentry]
       };
       assign wr_row_pack[gentry*ROW_PACK_W+:ROW_PACK_W] = {
+        1'b1,
+        NUMBER,
         wr_urgent_s1[gentry],
         wr_row_s1[gentry*ROW_W+:ROW_W],
         wr_bank_s1[gentry*RSD_BANK_W+:RSD_BANK_W],
@@ -466,6 +476,8 @@ module rsd_sched_pick #(
   wire [NUM_ROW_CANDS*RSD_BANK_W-1:0] row_bank_d;
   wire [NUM_ROW_CANDS*ROW_W-1:0] row_row_d;
   wire [NUM_ROW_CANDS-1:0] row_urgent_d;
+  wire [NUM_ROW_CANDS*ENTRY_W-1:0] row_entry_d;
+  wire [NUM_ROW_CANDS-1:0] row_write_d;
 
   genvar cand;
   genvar row_cand;
@@ -487,6 +499,9 @@ module rsd_sched_pick #(
           row_pack_d[row_cand*ROW_PACK_W+RP_BANK+:RSD_BANK_W];
       assign row_row_d[row_cand*ROW_W+:ROW_W] = row_pack_d[row_cand*ROW_PACK_W+RP_ROW+:ROW_W];
       assign row_urgent_d[row_cand] = row_pack_d[row_cand*ROW_PACK_W+RP_URGENT];
+      assign row_entry_d[row_cand*ENTRY_W+:ENTRY_W] =
+          row_pack_d[row_cand*ROW_PACK_W+RP_ENTRY+:ENTRY_W];
+      assign row_write_d[row_cand] = row_pack_d[row_cand*ROW_PACK_W+RP_WRITE];
     end
   endgenerate
 
@@ -508,6 +523,8 @@ module rsd_sched_pick #(
       row_bank_s2          <= {(NUM_ROW_CANDS * RSD_BANK_W) {1'b0}};
       row_row_s2           <= {(NUM_ROW_CANDS * ROW_W) {1'b0}};
       row_urgent_s2        <= {NUM_ROW_CANDS{1'b0}};
+      row_entry_s2         <= {(NUM_ROW_CANDS * ENTRY_W) {1'b0}};
+      row_write_s2         <= {NUM_ROW_CANDS{1'b0}};
       idle_valid_s2        <= 1'b0;
       idle_bank_s2         <= {RSD_BANK_W{1'b0}};
     end else begin
@@ -526,6 +543,8 @@ module rsd_sched_pick #(
       row_bank_s2          <= row_bank_d;
       row_row_s2           <= row_row_d;
       row_urgent_s2        <= row_urgent_d;
+      row_entry_s2         <= row_entry_d;
+      row_write_s2         <= row_write_d;
       idle_valid_s2        <= idle_valid_s1;
       idle_bank_s2         <= idle_bank_s1;
     end

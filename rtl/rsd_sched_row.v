@@ -1,6 +1,7 @@
 // Row slot choice of the scheduler, merging refresh, init and queue requests.
 module rsd_sched_row #(
     parameter integer NUM_BANKS = 48,
+    parameter integer QUEUE_DEPTH = 32,
     parameter integer ROW_W = 15
 ) (
     clk,
@@ -29,6 +30,12 @@ module rsd_sched_row #(
     row_bank_s2,
     row_row_s2,
     row_urgent_s2,
+    row_entry_s2,
+    row_write_s2,
+    rd_pre_s1,
+    rd_bank_s1,
+    wr_pre_s1,
+    wr_bank_s1,
     idle_valid_s2,
     idle_bank_s2,
     row_next_pre,
@@ -51,6 +58,7 @@ module rsd_sched_row #(
 
   localparam integer NUM_CODES = 1 << RSD_BANK_W;
   localparam integer NUM_ROW_CANDS = 4;  // one per bank group
+  localparam integer ENTRY_W = $clog2(QUEUE_DEPTH);
 
   input wire clk;
   input wire rst_n;
@@ -84,8 +92,16 @@ module rsd_sched_row #(
   input wire [NUM_ROW_CANDS*RSD_BANK_W-1:0] row_bank_s2;
   input wire [NUM_ROW_CANDS*ROW_W-1:0] row_row_s2;
   input wire [NUM_ROW_CANDS-1:0] row_urgent_s2;
+  input wire [NUM_ROW_CANDS*ENTRY_W-1:0] row_entry_s2;
+  input wire [NUM_ROW_CANDS-1:0] row_write_s2;
   input wire idle_valid_s2;
   input wire [RSD_BANK_W-1:0] idle_bank_s2;
+
+  // STAGE-1 PRE FLAGS, A CLOCK NEWER THAN STAGE 2
+  input wire [QUEUE_DEPTH-1:0] rd_pre_s1;
+  input wire [QUEUE_DEPTH*RSD_BANK_W-1:0] rd_bank_s1;
+  input wire [QUEUE_DEPTH-1:0] wr_pre_s1;
+  input wire [QUEUE_DEPTH*RSD_BANK_W-1:0] wr_bank_s1;
 
   // ROW COMMAND AGAINST THE COLUMNS OF THE SAME CLOCK
   output wire row_next_pre;
@@ -159,8 +175,15 @@ module rsd_sched_row #(
 
   // Entry row candidates
   // The first legal candidate in stage 2's order is taken, an urgent one first.
+  // A PRE candidate comes from the queue state of two clocks ago, whose hit bits do
+  // not yet show a row opened in that clock, so the PRE could close that row before
+  // its first column. It goes out only while its entry still asks for the PRE in the
+  // stage-1 registers, which are a clock newer and include that ACT. Any later ACT
+  // needs the bank closed in one of the two views, which rules out both PREs.
   reg [NUM_ROW_CANDS-1:0] row_legal;
+  reg [NUM_ROW_CANDS-1:0] row_pre_still;
   reg [RSD_BANK_W-1:0] row_cand_bank;
+  reg [ENTRY_W-1:0] row_cand_entry;
   reg entry_urgent_go;
   reg entry_go;
   reg entry_act;
@@ -171,11 +194,17 @@ module rsd_sched_row #(
   always @* begin
     for (row_cand = 0; row_cand < NUM_ROW_CANDS; row_cand = row_cand + 1) begin
       row_cand_bank = row_bank_s2[row_cand*RSD_BANK_W+:RSD_BANK_W];
+      row_cand_entry = row_entry_s2[row_cand*ENTRY_W+:ENTRY_W];
+      row_pre_still[row_cand] = row_write_s2[row_cand] ?
+          wr_pre_s1[row_cand_entry] &
+          (wr_bank_s1[row_cand_entry*RSD_BANK_W+:RSD_BANK_W] == row_cand_bank) :
+          rd_pre_s1[row_cand_entry] &
+          (rd_bank_s1[row_cand_entry*RSD_BANK_W+:RSD_BANK_W] == row_cand_bank);
       row_legal[row_cand] = row_valid_s2[row_cand] & ~init_stop &
           (row_act_s2[row_cand] ?
            act_ok_pad[row_cand_bank] & ~open_pad[row_cand_bank] & ~act_hold_all &
            ~(act_hold_bank & (row_cand_bank == ref_req_bank)) :
-           pre_ok_pad[row_cand_bank] & open_pad[row_cand_bank]);
+           pre_ok_pad[row_cand_bank] & open_pad[row_cand_bank] & row_pre_still[row_cand]);
     end
     entry_urgent_go = 1'b0;
     entry_go = 1'b0;

@@ -12,7 +12,8 @@ module sched_timing_checker #(
     input logic [1:0] sc_col_write,
     input logic [1:0] sc_col_ap,
     input logic [11:0] sc_col_bank,
-    input logic [9:0] sc_col_col
+    input logic [9:0] sc_col_col,
+    input longint t_ras_ps  // tRAS as programmed into rsd_bank
 );
 
   `include "rsd_defs.vh"
@@ -62,7 +63,7 @@ module sched_timing_checker #(
   endfunction
 
   function automatic void check_pre(int b, longint now);
-    need(now - act_ps[b] >= RSD_TRAS_PS, $sformatf("tRAS bank %0d", b), now);
+    need(now - act_ps[b] >= t_ras_ps, $sformatf("tRAS bank %0d", b), now);
     need(now - rd_ps[b] >= RSD_TRTP_PS, $sformatf("tRTP bank %0d", b), now);
     need(now - wr_ps[b] >= RSD_TWR2PRE_PS, $sformatf("write recovery bank %0d", b), now);
     need(now - mrs_ps >= RSD_TMRD_PS, "tMRD before PRE", now);
@@ -227,7 +228,7 @@ module sched_timing_checker #(
           if (sc_col_ap[s]) begin
             longint start;
             start = now + (sc_col_write[s] ? RSD_TWR2PRE_PS : RSD_TRTP_PS);
-            if (act_ps[b] + RSD_TRAS_PS > start) start = act_ps[b] + RSD_TRAS_PS;
+            if (act_ps[b] + t_ras_ps > start) start = act_ps[b] + t_ras_ps;
             close_bank(b, start);
           end
         end

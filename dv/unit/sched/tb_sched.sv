@@ -39,6 +39,8 @@ module tb_sched;
   bit sequential;  // reads walk the bank groups and chunks of one row, as a stream does
   longint stream_count;
   real min_columns;  // columns per clock the test must reach
+  int t_ras;  // tRAS in slots
+  longint t_ras_ps;  // the limit the timing checker holds tRAS to
 
   // CLOCK AND RESET
   logic clk;
@@ -200,7 +202,7 @@ module tb_sched;
       .rst_n(rst_n),
       .cfg_t_rcd(RSD_TIMER_W'(RSD_TRCD_SL)),
       .cfg_t_rp(RSD_TIMER_W'(RSD_TRP_SL)),
-      .cfg_t_ras(RSD_TIMER_W'(RSD_TRAS_SL)),
+      .cfg_t_ras(RSD_TIMER_W'(t_ras)),
       .cfg_t_rc(RSD_TIMER_W'(RSD_TRC_SL)),
       .cfg_t_rrds(RSD_TIMER_W'(RSD_TRRDS_SL)),
       .cfg_t_rrdl(RSD_TIMER_W'(RSD_TRRDL_SL)),
@@ -255,7 +257,8 @@ module tb_sched;
       .sc_col_write(sc_col_write),
       .sc_col_ap(sc_col_ap),
       .sc_col_bank(sc_col_bank),
-      .sc_col_col(sc_col_col)
+      .sc_col_col(sc_col_col),
+      .t_ras_ps(t_ras_ps)
   );
 
   // FAILURE REPORTING
@@ -665,6 +668,8 @@ module tb_sched;
     sequential = 0;
     stream_count = 0;
     min_columns = 0.0;
+    t_ras = RSD_TRAS_SL;
+    t_ras_ps = RSD_TRAS_PS;
   endtask
 
   task automatic configure();
@@ -751,6 +756,19 @@ module tb_sched;
         write_percent = 20;
         rows_per_bank = 2;
         full_chunks = 1;
+      end
+      // With a tRAS shorter than the row-hit pipeline, no timer keeps a PRE from
+      // following its ACT before the new row's hits reach the scheduler. Four rows
+      // of two banks keep a miss waiting on every row that opens.
+      "short_ras0", "short_ras1", "short_ras2": begin
+        t_ras = test_name.substr(9, 9).atoi();
+        t_ras_ps = longint'(t_ras) * RSD_SLOT_PS;
+        policy = (t_ras == 0) ? RSD_POLICY_CLOSED :
+            (t_ras == 1) ? RSD_POLICY_OPEN : RSD_POLICY_ADAPTIVE;
+        idle_close = 20;
+        bank_span = 2;
+        rows_per_bank = 2;
+        run_clocks = 8000;
       end
       default: begin
         $display("FAIL %s: unknown test", test_name);
