@@ -120,9 +120,10 @@ queued writes waited for the next write drain, and every later read of its AXI I
 Queues
 ------
 
-Read entries hold AXI read chunks and read-merge-write reads. At most QUEUE_DEPTH minus RMW_RESERVE entries
-hold AXI reads, so a read queue full of reads that wait on partial writes still has entries for the RMW reads
-that release them. rsd_rmw grants those entries to the oldest unfilled partial write first, because a younger
+Read entries hold AXI read chunks and read-merge-write reads. The top RMW_RESERVE entries take RMW reads only,
+but entry 0 is never reserved, so the reserve is at most QUEUE_DEPTH - 1 and AXI reads always keep one entry.
+At most QUEUE_DEPTH minus that reserve hold AXI reads, so a read queue full of reads that wait on partial
+writes still has entries for the RMW reads that release them. rsd_rmw grants those entries to the oldest unfilled partial write first, because a younger
 write's RMW read would wait behind the older write, which would then find no entry.
 
 A write chunk merges only into an entry with no unfilled partial column, and an RMW read is only taken for an

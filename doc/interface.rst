@@ -432,7 +432,8 @@ Read-merge-write
 A write column with missing strobes needs the old data, because HBM3 has no write data mask. The controller
 reads the column into a read entry, merges the new bytes, and writes the whole column back. This is atomic
 against every later access to the column. RMW read entries are granted to the oldest unfilled partial write
-first, and at least one read entry stays reserved for them.
+first, and at least one read entry stays reserved for them. RMW_RESERVE sets how many, up to QUEUE_DEPTH - 1,
+because one read entry is always left to AXI reads.
 
 Scheduling
 ----------

@@ -101,14 +101,15 @@ Offset  Register         Access Reset      Fields
 0x0C4   SR_IDLE          RW     0x0        15:0 idle clocks before self-refresh, 0 disables
 0x0C8   WATERMARK        RW     depth      5:0 high watermark (3/4 of QUEUE_DEPTH), 13:8 low (1/4)
 0x0CC   AGE_CAP          RW     4096       13:0 age cap in clocks, urgency starts S clocks earlier
-0x0D0   RMW_RESERVE      RW     2          5:0 read entries kept for read-merge-write, at least 1
+0x0D0   RMW_RESERVE      RW     2          5:0 read entries kept for RMW reads, 1 to QUEUE_DEPTH - 1
 0x0D4   UPDATE_INTERVAL  RW     0x0        23:0 clocks between controller-initiated updates, 0 disables
 0x0D8   IDLE_CLOSE       RW     64         8:0 clocks before an idle open row is closed
 0x0DC   INIT_LEN         RW     12         5:0 number of table entries to run (locked)
 ======= ================ ====== ========== ==============================================================
 
-The WATERMARK and RMW_RESERVE fields are six bits wide at every queue depth, and a value above QUEUE_DEPTH
-acts as QUEUE_DEPTH.
+The WATERMARK and RMW_RESERVE fields are six bits wide at every queue depth. A watermark above QUEUE_DEPTH acts
+as QUEUE_DEPTH. An RMW_RESERVE of QUEUE_DEPTH or more acts as QUEUE_DEPTH - 1, so at least one read entry
+always stays open to AXI reads. Both fields read back as written.
 
 The update interval counts clocks from READY or from the end of the last controller-initiated update, and it
 pauses while any update is under way. A write to UPDATE_INTERVAL applies at once to the clocks already counted,

@@ -279,7 +279,9 @@ rsd_bank    timing sets skew (tRC below tRAS plus tRP), zero (limits of 0 and 1 
 rsd_sched   short_ras0, short_ras1 and short_ras2 (tRAS of 0, 1 and 2 slots on four rows of two banks
             under the closed, open and adaptive policies: every entry is served within the watchdog,
             and the timing checker holds tRAS to the programmed value)
-rsd_rq      age_hold and age_count (urgency and the age-cap error against the bench's own count)
+rsd_rq      age_hold and age_count (urgency and the age-cap error against the bench's own count),
+            reserve_depth and reserve_max (RMW_RESERVE at QUEUE_DEPTH and at the widest value of the
+            port: AXI reads keep flowing beside partial writes and never hold more than one entry)
 =========== ======================================================================================
 
 Formal proofs

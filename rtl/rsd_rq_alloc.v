@@ -83,15 +83,20 @@ module rsd_rq_alloc #(
   endfunction
 
   // GENERAL POOL
-  // The top cfg_rmw_reserve read entries hold RMW reads only.
+  // The top cfg_rmw_reserve read entries hold RMW reads only. Entry 0 is never
+  // reserved, so a reserve at or above the depth still leaves AXI reads one entry.
   wire [QUEUE_DEPTH-1:0] rd_general;
 
   genvar entry;
   generate
     for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin : g_pool
-      localparam [ENTRY_W+1:0] INDEX = entry;
-      localparam [ENTRY_W+1:0] LIMIT = QUEUE_DEPTH[ENTRY_W+1:0];
-      assign rd_general[entry] = ({1'b0, cfg_rmw_reserve} + INDEX) < LIMIT;
+      if (entry == 0) begin : g_axi
+        assign rd_general[entry] = 1'b1;
+      end else begin : g_shared
+        localparam [ENTRY_W+1:0] INDEX = entry;
+        localparam [ENTRY_W+1:0] LIMIT = QUEUE_DEPTH[ENTRY_W+1:0];
+        assign rd_general[entry] = ({1'b0, cfg_rmw_reserve} + INDEX) < LIMIT;
+      end
     end
   endgenerate
 

@@ -946,6 +946,28 @@ module tb_rq;
     if (age_err_rises == 0) fail("no entry reached the cap");
   endtask
 
+  // An RMW_RESERVE at or above the queue depth keeps QUEUE_DEPTH - 1 entries for RMW reads and
+  // leaves one to AXI reads, which must keep flowing beside partial writes.
+  task automatic test_reserve(int reserve);
+    int axi_entries;
+    int held;
+    axi_entries = QUEUE_DEPTH - ((reserve < QUEUE_DEPTH) ? reserve : QUEUE_DEPTH - 1);
+    cfg_rmw_reserve = reserve[ENTRY_W:0];
+    partial_pct = 50;
+    fork
+      test_random(600);
+      forever begin
+        @(posedge clk);
+        held = 0;
+        for (int entry = 0; entry < QUEUE_DEPTH; entry++) held += rd_tracked[entry];
+        if (held > axi_entries) fail($sformatf("AXI reads hold %0d read entries, %0d allowed", held, axi_entries));
+      end
+    join_any
+    disable fork;
+    if (reads_accepted == 0) fail("no AXI read accepted");
+    if (rmw_seen == 0) fail("no RMW read");
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -981,6 +1003,8 @@ module tb_rq;
       "o3": test_o3();
       "age_hold": test_age_hold();
       "age_count": test_age_count();
+      "reserve_depth": test_reserve(QUEUE_DEPTH);
+      "reserve_max": test_reserve(2 * QUEUE_DEPTH - 1);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
