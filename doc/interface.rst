@@ -435,7 +435,8 @@ Read-merge-write
 A write column with missing strobes needs the old data, because HBM3 has no write data mask. The controller
 reads the column into a read entry, merges the new bytes, and writes the whole column back. This is atomic
 against every later access to the column. RMW read entries are granted to the oldest unfilled partial write
-first, and at least one read entry stays reserved for them.
+first, and at least one read entry stays reserved for them. RMW_RESERVE sets how many, up to QUEUE_DEPTH - 1,
+because one read entry is always left to AXI reads.
 
 Scheduling
 ----------
@@ -485,6 +486,10 @@ every clock. While an urgent entry waits for a row command, the order starts ins
 oldest one, taken from the current mode's direction when both directions have one. Among the offered commands
 that are legal in the clock, the row slot takes the first urgent one in this order, and otherwise the first
 one.
+
+A PRE for an entry is on the row slot three clocks after the queue state that picked it, and only if the entry
+still needs it in the queue state one clock later. The queue state of the clock of an ACT does not yet show the
+hits on the row it opens, so no row is precharged on that state alone, whatever tRAS holds.
 
 For example, when a read and a write to banks of one bank group each wait for a legal row command and neither
 is urgent, the one of the current mode goes first. The mode that decides is the one that selects the column
