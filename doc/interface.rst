@@ -753,7 +753,9 @@ Exit
 
 After the SRX no command goes out on the PC for tXS. Requests accepted meanwhile wait in the queue, and their
 wait excludes the self-refresh exit as the age cap section states. The SRX sets every bank's
-debt to zero, ticks count again from the SRX, and after tXS the PC resumes normal operation. The idle count
+debt to zero and restarts the tick interval as a tick does, so the first tick after an SRX in clock x comes
+in clock x plus the interval at the rate of that time. A pull-in after the exit therefore stops at -7 as it
+does in normal operation. After tXS the PC resumes normal operation. The idle count
 starts at zero, so with SR_REQ still set the PC enters again once it is idle.
 
 Reset in self-refresh

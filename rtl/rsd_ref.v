@@ -172,12 +172,20 @@ module rsd_ref #(
     end
   end
 
+  // PORT COMMANDS
+  wire ack_refpb = sc_ref_ack && sc_ref_cmd == RSD_CMD_REFPB;
+  wire ack_refab = sc_ref_ack && sc_ref_cmd == RSD_CMD_REFAB;
+  wire ack_sre = sc_ref_ack && sc_ref_cmd == RSD_CMD_SRE;
+  wire ack_srx = sc_ref_ack && sc_ref_cmd == RSD_CMD_SRX;
+
   // TICK
   // An interval restarts from zero at every tick. A rate that rises below the clocks already run
   // ends the interval with one tick, and the ticks it would have owed are never charged back, so
   // ticks stay at least one 4x interval apart and a rate step cannot push a debt past +8.
   // The last clock count of an interval is kept for each rate, and the one of rate_q is
   // registered with it, which keeps the shift and the subtract off the sensor and debt paths.
+  // The SRX restarts the interval like a tick, so no tick of the schedule before the entry is
+  // charged after the exit.
   reg started_q;
   reg [RSD_REFI_W-1:0] elapsed_q;
   reg [RSD_REFI_W-1:0] last_1x_q;
@@ -200,7 +208,7 @@ module rsd_ref #(
       last_4x_q <= {RSD_REFI_W{1'b0}};
     end else begin
       if (init_ref_enable) started_q <= 1'b1;
-      if (!started_q || tick) elapsed_q <= {RSD_REFI_W{1'b0}};
+      if (!started_q || tick || ack_srx) elapsed_q <= {RSD_REFI_W{1'b0}};
       else elapsed_q <= elapsed_q + 1'b1;
       last_1x_q <= (period_1x == {RSD_REFI_W{1'b0}}) ? period_1x : period_1x - 1'b1;
       last_2x_q <= (period_2x == {RSD_REFI_W{1'b0}}) ? period_2x : period_2x - 1'b1;
@@ -246,10 +254,6 @@ module rsd_ref #(
 
   // DEBT
   reg signed [RSD_DEBT_W-1:0] debt_q[0:NUM_BANKS-1];
-  wire ack_refpb = sc_ref_ack && sc_ref_cmd == RSD_CMD_REFPB;
-  wire ack_refab = sc_ref_ack && sc_ref_cmd == RSD_CMD_REFAB;
-  wire ack_sre = sc_ref_ack && sc_ref_cmd == RSD_CMD_SRE;
-  wire ack_srx = sc_ref_ack && sc_ref_cmd == RSD_CMD_SRX;
   wire tick_counts = tick && !ack_sre && sr_state_q != SR_IN && sr_state_q != SR_EXIT;
   reg debt_err_q;
   reg debt_err_next;

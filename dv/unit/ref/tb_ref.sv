@@ -765,6 +765,8 @@ module tb_ref;
           for (int c = 0; c < NB; c++) debt[c] = 0;
           in_sr = 0;
           srx_time = now;
+          // ticks count again from the SRX
+          elapsed = 0;
           last_busy = now;
           last_busy_old = now;
         end
@@ -1630,6 +1632,42 @@ module tb_ref;
                      model_err_time));
   endtask
 
+  // TICKS AFTER SELF-REFRESH
+  // An idle PC is pulled in to -7 and enters self-refresh. The request is cleared so that the SRX
+  // comes 60 to 200 clocks before the interval that ran at the entry would have ended. The model
+  // restarts every debt at zero and the interval at the SRX, so a tick on the old schedule shows
+  // as a pull-in below -7 or a request the model does not expect.
+  task automatic test_srx_restart();
+    arrive_pct = 0;
+    grant_pct = 100;
+    wait_ready();
+    for (int round = 0; round < 6; round++) begin
+      int early = pick(60, 200);
+      int ticks_before;
+      longint srx_before;
+      temp_set = round < 3 ? 40 : 90;
+      clocks(4000);
+      sr_req_set = 1;
+      for (int n = 0; n < 20000 && !in_sr; n++) @(negedge clk);
+      if (!in_sr) fail($sformatf("round %0d: no self-refresh entry", round));
+      clocks(pick(10, 200));
+      for (int n = 0; n < 20000 && interval() - elapsed != early + 2; n++) @(negedge clk);
+      srx_before = srx_time;
+      sr_req_set = 0;
+      for (int n = 0; n < 100 && srx_time == srx_before; n++) @(negedge clk);
+      if (srx_time == srx_before) begin
+        fail($sformatf("round %0d: no SRX", round));
+        continue;
+      end
+      if (interval() - elapsed < 50)
+        fail($sformatf("round %0d: SRX only %0d clocks before the old interval end", round,
+                       interval() - elapsed));
+      ticks_before = ticks;
+      for (int n = 0; n < 100000 && ticks < ticks_before + 2; n++) @(negedge clk);
+    end
+    if (n_srx < 6) fail($sformatf("only %0d SRX", n_srx));
+  endtask
+
   // RANDOM
   task automatic test_random(int length);
     bit hot_phase = 0;
@@ -1696,6 +1734,7 @@ module tb_ref;
       "busy_pref": test_busy_pref();
       "rate_step": test_rate_step();
       "sr_race": test_sr_race();
+      "srx_restart": test_srx_restart();
       "random": test_random(120000);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
