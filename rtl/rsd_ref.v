@@ -139,12 +139,13 @@ module rsd_ref #(
   // TEMPERATURE RATE
   reg [1:0] rate_q;
   reg [1:0] rate_next;
-  wire [8:0] temp_2x_low = {1'b0, cfg_temp_2x} - {5'd0, cfg_temp_hyst};
-  wire [8:0] temp_4x_low = {1'b0, cfg_temp_4x} - {5'd0, cfg_temp_hyst};
+  wire [7:0] hyst = {4'd0, cfg_temp_hyst};
+  wire [7:0] temp_2x_low = cfg_temp_2x > hyst ? cfg_temp_2x - hyst : 8'd0;
+  wire [7:0] temp_4x_low = cfg_temp_4x > hyst ? cfg_temp_4x - hyst : 8'd0;
   wire temp_at_2x = temperature >= cfg_temp_2x;
   wire temp_at_4x = temperature >= cfg_temp_4x;
-  wire temp_below_2x = {1'b0, temperature} < temp_2x_low;
-  wire temp_below_4x = {1'b0, temperature} < temp_4x_low;
+  wire temp_below_2x = temperature < temp_2x_low;
+  wire temp_below_4x = temperature < temp_4x_low;
 
   always @(*) begin
     rate_next = rate_q;

@@ -174,6 +174,9 @@ module tb_ref;
   int update_max;
   bit expect_debt_err;  // the test drives the debt out of range on purpose
   int temp_set;
+  int temp_2x_set;
+  int temp_4x_set;
+  int hyst_set;
   int refi_set;
   bit sr_req_set;
   int sr_idle_set;
@@ -1089,6 +1092,9 @@ module tb_ref;
     sc_ref_bank <= next_bank;
     init_ref_enable <= next_enable;
     temperature <= 8'(temp_set);
+    cfg_temp_2x <= 8'(temp_2x_set);
+    cfg_temp_4x <= 8'(temp_4x_set);
+    cfg_temp_hyst <= 4'(hyst_set);
     cfg_t_refi <= RSD_REFI_W'(refi_set);
     cfg_sr_req <= sr_req_set;
     cfg_sr_idle <= 16'(sr_idle_set);
@@ -1149,6 +1155,9 @@ module tb_ref;
     update_max = 400;
     expect_debt_err = 0;
     temp_set = 40;
+    temp_2x_set = 85;
+    temp_4x_set = 95;
+    hyst_set = 2;
     refi_set = REFI_SLOTS;
     sr_req_set = 0;
     sr_idle_set = 0;
@@ -1668,6 +1677,33 @@ module tb_ref;
     if (n_srx < 6) fail($sformatf("only %0d SRX", n_srx));
   endtask
 
+  // LOW THRESHOLDS
+  // A TEMP threshold below the hysteresis gives a fall-back level of zero, so the rate steps down
+  // only to the next rate up and stays there.
+  task automatic test_temp_low();
+    int two_x[4] = '{7, 0, 1, 1};
+    int four_x[4] = '{64, 3, 64, 5};
+    int hyst[4] = '{14, 2, 2, 9};
+    int temps[7] = '{19, 70, 55, 45, 0, 19, 2};
+    arrive_pct = 10;
+    wait_ready();
+    foreach (two_x[i]) begin
+      temp_2x_set = two_x[i];
+      temp_4x_set = four_x[i];
+      hyst_set = hyst[i];
+      foreach (temps[k]) begin
+        temp_set = temps[k];
+        clocks(pick(20, 600));
+      end
+    end
+    temp_2x_set = 85;
+    temp_4x_set = 95;
+    hyst_set = 2;
+    temp_set = 40;
+    clocks(2000);
+    if (n_rate_changes < 10) fail($sformatf("only %0d rate changes", n_rate_changes));
+  endtask
+
   // RANDOM
   task automatic test_random(int length);
     bit hot_phase = 0;
@@ -1714,9 +1750,6 @@ module tb_ref;
     void'($value$plusargs("trace_to=%d", trace_to));
     rng_state = 32'h9e37_79b9 ^ (seed * 32'h0101_0101);
     defaults();
-    cfg_temp_2x = 8'd85;
-    cfg_temp_4x = 8'd95;
-    cfg_temp_hyst = 4'd2;
     cfg_t_xs = RSD_TIMER_W'(XS_SLOTS);
     debt_err_rise = -1;
     model_err_time = -1;
@@ -1735,6 +1768,7 @@ module tb_ref;
       "rate_step": test_rate_step();
       "sr_race": test_sr_race();
       "srx_restart": test_srx_restart();
+      "temp_low": test_temp_low();
       "random": test_random(120000);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
