@@ -686,6 +686,26 @@ Refresh therefore resumes at least 670 clocks before a bank that an update delay
 more than the refresh of every forced bank takes, and the bound holds for every sensor step at 16, 32 and 48
 banks.
 
+A tREFI too short for the refresh commands breaks this bound, and the debts then climb past +8. We keep the
+controller serving requests in that case with these rules, none of which acts while every debt is within -8
+to +8, so they change nothing at the default registers:
+
+- A tick never lifts a debt above +15. For a bank at +15 a tick adds nothing, unless a REFpb or REFab lowers
+  the bank in the same clock.
+- The sticky DEBT_LIMIT bit is set again in every clock in which a debt is outside -8 to +8, so a write that
+  clears it while a debt stays out of range is followed by the bit being set.
+- For the ranking of requests a debt above +8 counts as +8.
+- Forced refresh yields. A REFpb of a bank at the forced level, or a REFab, that goes out in clock t after a
+  debt was out of range in clock t - 1 starts a yield over clocks t + 1 to t + 1,024, unless a yield runs
+  in clock t already. During a yield no bank is forced or held. Refresh issues no PRE and no fallback, and
+  closed banks that owe refresh get unforced REFpbs, which take the row slot only when no queued row
+  command wants it. The forced level applies again after the yield.
+
+Without the yield every bank would stay at the forced level for good, and with a tREFI of 34 slots no ACT
+would ever go out. With it, queued requests are served in the yields, and refresh goes on at the rate that
+the timing and the traffic leave: a REFab or a forced REFpb between yields, and REFpbs in the free row
+slots of each yield. The age cap is not promised while a debt is out of range.
+
 Self-refresh
 ------------
 

@@ -82,7 +82,10 @@ and, for tREFI, 10.238 us.
 
 tREFI sets the refresh tick. The tick interval is tREFI shifted right by one bit at the 1x rate, by two at 2x
 and by three at 4x, in clocks, and an interval of zero ticks every clock. A tREFI that is too short for the
-refresh commands to keep up breaks no timing. Refresh debt then climbs past +8 and sets DEBT_LIMIT.
+refresh commands to keep up breaks no timing. Refresh debt then climbs past +8, up to +15, and DEBT_LIMIT is
+set in every clock in which a debt stays above +8, also after a write that clears it. Forced refresh then
+yields for 1,024 clocks after each REFab or forced REFpb, as the specification's debt bound section
+describes, so requests are still served, but without the age cap.
 
 Address map
 -----------

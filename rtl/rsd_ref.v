@@ -51,6 +51,11 @@ module rsd_ref #(
   localparam signed [RSD_DEBT_W-1:0] DEBT_PULL_MIN = -5'sd6;  // a pull-in leaves at least -7
   localparam signed [RSD_DEBT_W-1:0] DEBT_MIN = -5'sd8;
   localparam signed [RSD_DEBT_W-1:0] DEBT_MAX = 5'sd8;
+  localparam signed [RSD_DEBT_W-1:0] DEBT_CEILING = 5'sd15;
+
+  // Forced refresh yields this long after each forced refresh while a debt is out of range
+  localparam integer YIELD_W = 11;
+  localparam [YIELD_W-1:0] YIELD_CLOCKS = 11'd1024;
 
   // Debt as an unsigned level, -8 at 0 and +8 at 16
   localparam integer LEVEL_W = 5;
@@ -258,6 +263,18 @@ module rsd_ref #(
   wire tick_counts = tick && !ack_sre && sr_state_q != SR_IN && sr_state_q != SR_EXIT;
   reg debt_err_q;
   reg debt_err_next;
+  reg [NUM_BANKS-1:0] refreshed;
+  reg [NUM_BANKS-1:0] tick_adds;
+
+  // Ceiling
+  // A tick that would lift a bank above +15 is dropped, so the count never wraps and a bank that
+  // refresh cannot keep up with stays owed.
+  always @(*) begin
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      refreshed[bank] = ack_refab || (ack_refpb && sc_ref_bank == bank[RSD_BANK_W-1:0]);
+      tick_adds[bank] = tick_counts && (debt_q[bank] != DEBT_CEILING || refreshed[bank]);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,7 +288,7 @@ module rsd_ref #(
     end else begin
       for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
         debt_q[bank] <= debt_q[bank]
-            + {{(RSD_DEBT_W-1){1'b0}}, tick_counts}
+            + {{(RSD_DEBT_W-1){1'b0}}, tick_adds[bank]}
             - {{(RSD_DEBT_W-1){1'b0}}, ack_refab}
             - {{(RSD_DEBT_W-1){1'b0}},
                ack_refpb && sc_ref_bank == bank[RSD_BANK_W-1:0]};
@@ -330,8 +347,34 @@ module rsd_ref #(
     end
   end
 
+  // YIELD
+  // While a debt is out of range, refresh cannot keep up with the ticks and forced refresh would
+  // hold the banks for good. A REFpb of a forced bank or a REFab outside a yield then starts one, in
+  // which nothing is forced or held, so queued requests still get their row commands and columns.
+  reg [YIELD_W-1:0] yield_left_q;
+  reg ack_forced_bank;
+  wire yielding = yield_left_q != {YIELD_W{1'b0}};
+
+  always @(*) begin
+    ack_forced_bank = 1'b0;
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      if (sc_ref_bank == bank[RSD_BANK_W-1:0] && forced_q[bank]) ack_forced_bank = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      yield_left_q <= {YIELD_W{1'b0}};
+    end else if (debt_err_q && !yielding && (ack_refab || (ack_refpb && ack_forced_bank))) begin
+      yield_left_q <= YIELD_CLOCKS;
+    end else if (yielding) begin
+      yield_left_q <= yield_left_q - 1'b1;
+    end
+  end
+
+  wire [NUM_BANKS-1:0] forced_live = yielding ? {NUM_BANKS{1'b0}} : forced_q;
   wire any_owed = |owed_q;
-  wire all_bank_mode = more_than_half_q && !(|floor_q);
+  wire all_bank_mode = more_than_half_q && !(|floor_q) && !yielding;
   wire all_bank_pay = entry_refab_q && !(|floor_q);
 
   // PICK STAGE 1
@@ -364,7 +407,7 @@ module rsd_ref #(
 
       cand_now[bank] = 1'b0;
       if (sr_state_q == SR_RUN) begin
-        cand_now[bank] = (debt_q[bank] >= DEBT_FORCED && bk_open[bank]) ||
+        cand_now[bank] = (debt_q[bank] >= DEBT_FORCED && bk_open[bank] && !yielding) ||
             (debt_q[bank] >= DEBT_OWED && !bk_open[bank] && bk_refpb_ok[bank]) ||
             (pull_allowed && debt_q[bank] >= DEBT_PULL_MIN && !busy_q[bank] &&
              !bk_open[bank] && bk_refpb_ok[bank]);
@@ -552,8 +595,8 @@ module rsd_ref #(
         end else begin
           // A pull-in, or a PRE of an unforced bank, picked before the state moved is dropped.
           req_valid_next = pick_found && (top_key_s2 > LEVEL_ZERO || pull_allowed) &&
-              !(pick_open && top_key_s2 < KEY_FORCED);
-          req_forced_next = top_key_s2 >= KEY_FORCED;
+              !(pick_open && (top_key_s2 < KEY_FORCED || yielding));
+          req_forced_next = top_key_s2 >= KEY_FORCED && !yielding;
         end
       end
       SR_PAY: begin
@@ -621,8 +664,8 @@ module rsd_ref #(
   assign ref_req_cmd = req_cmd_q;
   assign ref_req_bank = req_bank_q;
   assign ref_req_forced = req_forced_q;
-  assign ref_hold = (all_bank_mode || sr_state_q != SR_RUN) ? {NUM_BANKS{1'b1}} : forced_q;
-  assign ref_forced_any = |forced_q;
+  assign ref_hold = (all_bank_mode || sr_state_q != SR_RUN) ? {NUM_BANKS{1'b1}} : forced_live;
+  assign ref_forced_any = |forced_live;
   assign ref_rate = rate_q;
   assign ref_in_sr = sr_state_q == SR_IN || bk_in_sr;
   assign ref_sr_busy = sr_state_q == SR_IN || sr_state_q == SR_EXIT || xs_running;

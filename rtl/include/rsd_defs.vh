@@ -78,7 +78,7 @@ localparam integer RSD_NUM_SLOTS = 2;  // slot 0 at CK phase 0, slot 1 at phase 
 localparam integer RSD_TIMER_W = 9;  // bank timers in 1.25 ns slots, up to 511
 localparam integer RSD_REFI_W = 13;  // tREFI in slots
 localparam integer RSD_AGE_W = 14;  // request age in clocks
-localparam integer RSD_DEBT_W = 5;  // refresh debt, -8 to +8, two's complement
+localparam integer RSD_DEBT_W = 5;  // refresh debt, -8 to +15, two's complement
 
 // ROW-CLOSE POLICY
 localparam integer RSD_POLICY_W = 2;

@@ -27,6 +27,10 @@ module tb_ref;
   localparam int DEBT_PULL_FLOOR = -7;
   localparam int DEBT_MIN = -8;
   localparam int DEBT_MAX = 8;
+  localparam int DEBT_CEILING = 15;
+
+  // Clocks that forced refresh yields after a forced REFpb or a REFab while a debt is out of range
+  localparam int YIELD_CLOCKS = 1024;
 
   // tRFCab over tRREFD in slots of the default set, 280 / 7
   localparam int ENTRY_REFAB_BANKS = 40;
@@ -201,6 +205,7 @@ module tb_ref;
   bit busy_1;
   bit busy_2;
   bit latch;  // self-refresh wanted and no request since
+  longint yield_until;  // last clock of the current yield
   bit err_seen;
 
   // statistics
@@ -260,6 +265,7 @@ module tb_ref;
   bit h_exit[HIST];
   bit h_range[HIST];
   bit h_port[HIST];
+  bit h_yield[HIST];
   int h_owed[HIST];
   int h_rate[HIST];
   longint hist_start;
@@ -294,6 +300,8 @@ module tb_ref;
   int e_bank[2*QD];
   bit [COLS-1:0] e_pend[2*QD];
   bit e_sticky[2*QD];  // never served, so its bank stays busy
+  longint e_since[2*QD];  // clock the entry reached the queue
+  longint max_entry_wait;
 
   // PHY updates and initialization, as rsd_init drives the enable
   localparam int INIT_RUN = 0;
@@ -323,10 +331,14 @@ module tb_ref;
     return n;
   endfunction
 
+  function automatic bit yielding();
+    return now <= yield_until;
+  endfunction
+
   function automatic bit fallback_due();
     bit floor_hit = 0;
     for (int b = 0; b < NB; b++) floor_hit |= (debt[b] <= DEBT_MIN);
-    return forced_count() > NB / 2 && !floor_hit;
+    return forced_count() > NB / 2 && !floor_hit && !yielding();
   endfunction
 
   function automatic int interval();
@@ -349,6 +361,8 @@ module tb_ref;
     enabled_since_wanted = 100000;
     ticks_since_paid = 0;
     latch = 0;
+    yield_until = -1;
+    max_entry_wait = 0;
     hist_start = now + 1;
     for (int b = 0; b < NB; b++) begin
       b_open[b] = 0;
@@ -390,6 +404,7 @@ module tb_ref;
     h_owed[s] = 0;
     for (int b = 0; b < NB; b++) h_owed[s] += debt[b] >= 1;
     h_port[s] = axi_outstanding;
+    h_yield[s] = yielding();
     for (int b = 0; b < NB; b++) begin
       h_debt[s][b] = debt[b];
       h_busy[s][b] = bank_busy(b);
@@ -443,7 +458,7 @@ module tb_ref;
     end else begin
       bit owed_waiting = 0;
       for (int b = 0; b < NB; b++) begin
-        if (debt[b] >= DEBT_FORCED && bk_open[b]) due = 1;
+        if (debt[b] >= DEBT_FORCED && bk_open[b] && !yielding()) due = 1;
         if (debt[b] >= 1 && !bk_open[b] && bk_refpb_ok[b]) due = 1;
         if (!latch && !h_busy[s][b] && debt[b] > DEBT_PULL_FLOOR && !bk_open[b] && bk_refpb_ok[b])
           due = 1;
@@ -488,6 +503,16 @@ module tb_ref;
     int m = 0;
     for (int k = 0; k <= span; k++) if (h_owed[slot(now-k)] > m) m = h_owed[slot(now-k)];
     return m;
+  endfunction
+
+  function automatic bit ever_yield(int span);
+    for (int k = 0; k <= span; k++) if (h_yield[slot(now-k)]) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit steady_yield(int span);
+    for (int k = 0; k <= span; k++) if (!h_yield[slot(now-k)]) return 0;
+    return 1;
   endfunction
 
   function automatic bit ever_fb(int span);
@@ -545,7 +570,7 @@ module tb_ref;
         end
         if (ref_req_forced && !ever_debt_at_least(b, DEBT_FORCED, W_REQ) && !ever_sr_activity(W_REQ))
           fail($sformatf("REFpb of bank %0d marked forced below the forced level", b));
-        if (!ref_req_forced && !ever_debt_below(b, DEBT_FORCED, W_REQ))
+        if (!ref_req_forced && !ever_debt_below(b, DEBT_FORCED, W_REQ) && !ever_yield(W_REQ))
           fail($sformatf("REFpb of forced bank %0d not marked forced", b));
         check_priority(b, cmd);
       end
@@ -556,6 +581,7 @@ module tb_ref;
                  !(ever_sr_activity(W_REQ) && ever_debt_at_least(b, 1, W_REQ)))
           fail($sformatf("refresh PRE of bank %0d below the forced level", b));
         if (!ref_req_forced) fail("refresh PRE not marked forced");
+        if (steady_yield(W_REQ)) fail($sformatf("refresh PRE of bank %0d during a yield", b));
       end
       RSD_CMD_PREA, RSD_CMD_REFAB: begin
         if (!ever_fb(W_REQ) && !ever_sr_activity(W_REQ))
@@ -595,7 +621,8 @@ module tb_ref;
   function automatic void check_priority(int b, int cmd);
     int s = slot(now - 3);
     int sb = slot(now - 4);
-    int db = h_debt[s][b];
+    // a debt above +8 ranks as +8
+    int db = h_debt[s][b] > DEBT_MAX ? DEBT_MAX : h_debt[s][b];
     int class_b = pick_class(db, h_queued[sb][b]);
     bit pull_pick = db <= 0;
     if (!window_ok(5)) return;
@@ -604,9 +631,10 @@ module tb_ref;
       fail($sformatf("REFpb of bank %0d, not ready when picked", b));
     priority_checks++;
     for (int c = 0; c < NB; c++) begin
-      int dc = h_debt[s][c];
+      int dc = h_debt[s][c] > DEBT_MAX ? DEBT_MAX : h_debt[s][c];
       int class_c = pick_class(dc, h_queued[sb][c]);
-      bit owed_cand = (dc >= DEBT_FORCED && h_open[s][c]) || (dc >= 1 && !h_open[s][c] && h_rok[s][c]);
+      bit owed_cand = (dc >= DEBT_FORCED && h_open[s][c] && !h_yield[s]) ||
+          (dc >= 1 && !h_open[s][c] && h_rok[s][c]);
       bit pull_cand = dc >= DEBT_PULL_FLOOR + 1 && !h_queued[sb][c] && !h_open[s][c] && h_rok[s][c];
       if (c == b || !(owed_cand || (pull_pick && pull_cand))) continue;
       if (class_c > class_b || (class_c == class_b && (dc > db || (dc == db && c < b)))) begin
@@ -633,7 +661,7 @@ module tb_ref;
     // forced level and holds
     for (int k = 0; k <= W_OUT; k++) begin
       bit any = 0;
-      for (int b = 0; b < NB; b++) any |= h_debt[slot(now-k)][b] >= DEBT_FORCED;
+      for (int b = 0; b < NB; b++) any |= h_debt[slot(now-k)][b] >= DEBT_FORCED && !h_yield[slot(now-k)];
       all_forced &= any;
       none_forced &= !any;
     end
@@ -641,8 +669,10 @@ module tb_ref;
     if (none_forced && ref_forced_any) fail("ref_forced_any high with no bank at the forced level");
     allowance = ever_fb(W_OUT) || ever_sr_activity(W_OUT);
     for (int b = 0; b < NB; b++) begin
-      if (!ever_debt_below(b, DEBT_FORCED, W_OUT) && !ref_hold[b])
+      if (!ever_debt_below(b, DEBT_FORCED, W_OUT) && !ever_yield(W_OUT) && !ref_hold[b])
         fail($sformatf("forced bank %0d not held", b));
+      if (steady_yield(W_OUT) && !allowance && ref_hold[b])
+        fail($sformatf("bank %0d held during a yield", b));
       if (!ever_debt_at_least(b, DEBT_FORCED, W_OUT) && !allowance && ref_hold[b])
         fail($sformatf("bank %0d held below the forced level", b));
     end
@@ -681,7 +711,7 @@ module tb_ref;
     if (in_sr) return "no SRX request with a queued request or the self-refresh request dropped";
     if (fallback_due()) return "no PREA or REFab request with more than half the banks forced";
     for (int b = 0; b < NB; b++) begin
-      if (debt[b] >= DEBT_FORCED && bk_open[b])
+      if (debt[b] >= DEBT_FORCED && bk_open[b] && !yielding())
         return $sformatf("no PRE request for open forced bank %0d", b);
       if (debt[b] >= 1 && !bk_open[b] && bk_refpb_ok[b])
         return $sformatf("no request with bank %0d owed %0d and ready", b, debt[b]);
@@ -722,6 +752,12 @@ module tb_ref;
         elapsed = 0;
       end
     end
+
+    // A REFpb of a forced bank or a REFab outside a yield, after a clock with a debt out of range,
+    // starts a yield.
+    if (sc_ref_ack && window_ok(2) && !h_range[slot(now-1)] && !yielding() &&
+        (cmd == RSD_CMD_REFAB || (cmd == RSD_CMD_REFPB && b < NB && h_debt[slot(now-1)][b] >= DEBT_FORCED)))
+      yield_until = now + YIELD_CLOCKS;
 
     if (sc_ref_ack) begin
       case (cmd)
@@ -783,7 +819,7 @@ module tb_ref;
       ticks_at[mrate]++;
       ticks_since_paid++;
       if (!was_in_sr && !(sc_ref_ack && (cmd == RSD_CMD_SRE || cmd == RSD_CMD_SRX))) begin
-        for (int c = 0; c < NB; c++) debt[c]++;
+        for (int c = 0; c < NB; c++) if (debt[c] < DEBT_CEILING) debt[c]++;
         last_tick_time = now;
       end
     end
@@ -947,6 +983,7 @@ module tb_ref;
       served++;
       if (e_pend[e] == 0) begin
         longint done = now + 1 + pick(0, port_tail_max);
+        if (now + 1 - e_since[e] > max_entry_wait) max_entry_wait = now + 1 - e_since[e];
         e_valid[e] = 0;
         if (done > port_done_until) port_done_until = done;
       end
@@ -988,6 +1025,7 @@ module tb_ref;
         e_valid[e] = 1;
         e_bank[e] = in_flight[i].bank;
         e_pend[e] = in_flight[i].pend;
+        e_since[e] = now + 1;
         e_reserved[e] = 0;
         in_flight.delete(i);
       end
@@ -1677,6 +1715,50 @@ module tb_ref;
     if (n_srx < 6) fail($sformatf("only %0d SRX", n_srx));
   endtask
 
+  // REFRESH THAT CANNOT KEEP UP
+  // An idle PC with a tREFI of 100 to 180 slots owes more than refresh can pay, so the debts climb
+  // to the ceiling of +15 and stay out of range, and ref_debt_err stays set. With a tREFI of 34
+  // slots and traffic, forced refresh yields after each REFab or forced REFpb, and every queued
+  // request is still served.
+  task automatic test_overrun();
+    int refab_before;
+    int refpb_before;
+    expect_debt_err = 1;
+    arrive_pct = 0;
+    grant_pct = 100;
+    refi_set = pick(100, 180);
+    wait_ready();
+    clocks(6000);
+    if (max_debt_seen != DEBT_CEILING) fail($sformatf("debt reached %0d, expected the ceiling %0d",
+                                                      max_debt_seen, DEBT_CEILING));
+    refpb_before = n_refpb;
+    refab_before = n_refab;
+    clocks(8000);
+    if (n_refpb - refpb_before + n_refab - refab_before < 40)
+      fail($sformatf("only %0d REFpb and %0d REFab in 8,000 clocks of overrun", n_refpb - refpb_before,
+                     n_refab - refab_before));
+
+    refi_set = 34;
+    arrive_pct = 30;
+    act_pct = 80;
+    serve_pct = 40;
+    row_pct = 80;
+    grant_pct = 50;
+    max_entry_wait = 0;
+    refab_before = n_refab;
+    clocks(30000);
+    if (n_refab == refab_before) fail("no REFab with tREFI 34 slots");
+    if (max_entry_wait == 0) fail("no request served with tREFI 34 slots");
+    if (max_entry_wait > 8 * YIELD_CLOCKS)
+      fail($sformatf("a request waited %0d clocks with tREFI 34 slots", max_entry_wait));
+    for (int e = 0; e < 2 * QD; e++) begin
+      if (e_valid[e] && !e_sticky[e] && now - e_since[e] > 8 * YIELD_CLOCKS)
+        fail($sformatf("entry %0d of bank %0d waiting for %0d clocks", e, e_bank[e], now - e_since[e]));
+    end
+    if (!ref_debt_err) fail("ref_debt_err low in overrun");
+    $display("INFO overrun: longest wait %0d clocks", max_entry_wait);
+  endtask
+
   // LOW THRESHOLDS
   // A TEMP threshold below the hysteresis gives a fall-back level of zero, so the rate steps down
   // only to the next rate up and stays there.
@@ -1768,6 +1850,7 @@ module tb_ref;
       "rate_step": test_rate_step();
       "sr_race": test_sr_race();
       "srx_restart": test_srx_restart();
+      "overrun": test_overrun();
       "temp_low": test_temp_low();
       "random": test_random(120000);
       default: fail($sformatf("unknown test %s", test_name));
