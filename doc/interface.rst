@@ -151,6 +151,11 @@ PHY contract
   request in the clock after it sees the ack. The PHY raises ctrl_update_ack within 1 us of the rise of
   ctrl_update_req. ctrl_update_req rises within the acknowledge bound below, counted from the due clock in
   place of clock r.
+- Refresh during an update. From clock r + 1 for a PHY request that rises in clock r, and from the clock
+  after a controller-initiated update starts, until the update ends, the refresh unit requests only
+  refresh at the forced level: forced PRE and REFpb, and the PREA and REFab of the all-bank fallback.
+  Unforced REFpbs, pull-ins and the payment of a self-refresh entry wait. The scheduler can still have
+  taken one unforced REFpb in the clock before, so the last one goes out in clock r + 1 at the latest.
 - Update hold. Both updates are held by the PHY, a PHY-initiated one while phy_update_ack is set and a
   controller-initiated one while ctrl_update_req is set. A hold of more than 400 clocks (1 us) sets the
   sticky update error bit (ERROR.UPDATE_LONG) within 3 clocks of its 401st clock. An ack seen in one of the
@@ -177,55 +182,76 @@ PHY contract
 Update acknowledge bound
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A PHY update request that rises in clock r is acknowledged no later than clock r + 96 + X. X is the larger
-over the two PCs of 140 A + 8 B + 64 (K - 1), counted from clock r up to the ack:
+The ack bound is a fixed figure for each supported size. It holds for every PHY request, whatever the
+traffic and the temperature, with the default timing set and with any timing registers in which tRAS, tRP,
+WR to PRE, tRFCpb and tRFCab are no longer and tREFI is no shorter than in the default set:
+
+====== ===========
+Banks  Ack bound
+====== ===========
+16     516 clocks
+32     608 clocks
+48     800 clocks
+====== ===========
+
+For a PHY update request that rises in clock r, the ack comes no later than clock r + 516 at 16 banks,
+clock r + 608 at 32 banks and clock r + 800 at 48 banks. Where the request waits for a controller update,
+clock r is the clock after ctrl_update_req drops, and for the rise of ctrl_update_req clock r is the due
+clock (see the PHY contract).
+
+We derive the figures from a per-PC bound of r + 96 + X, where X is the larger over the two PCs of
+140 A + 8 B + 64 (K - 1), counted from clock r up to the ack:
 
 - A is the number of REFab the PC issues,
-- B is the number of REFpb it issues, forced or not,
+- B is the number of forced REFpb it issues,
 - K is the largest number of those REFpb that go to one bank (one when B is zero).
 
-With no refresh before the ack the bound is 96 clocks. We derive the refresh terms as follows.
+With no refresh before the ack the bound is 96 clocks. The refresh terms come from these steps.
 
+- Only forced refresh goes out before the ack (see the PHY contract), apart from the one unforced REFpb that
+  a request can meet in clock r + 1. That REFpb lowers a bank below the forced level, so it adds no forced
+  REFpb, and its tRFCpb is over before two ticks, at least 390 clocks apart, could force that bank.
 - For a PHY update, refresh runs alongside the drain of reads and writes, and the ack follows the later of
   the two. It comes 7 clocks after the last forced REFpb, because the debt passes two registers before
   rsd_init sees that no bank is forced, and rsd_init then waits its drain clocks.
 - For a controller update, refresh and drain can run in series. A bank forced at the due clock is refreshed
   while traffic still runs, the update starts 2 clocks after its last forced REFpb, and the quiesce then
-  drains. The refresh terms below are the same. The once-per-update waits (29 clocks) then add to the
+  drains. The refresh terms below are the same. The once-per-update waits (33 clocks) then add to the
   drain instead of running alongside it. The drain alone takes the stop and pick pipeline, the read
-  latency of at most 24 clocks and the 4 drain clocks of rsd_init, which is well under the 67 clocks that
-  leave room for the 29 in the 96.
+  latency of at most 24 clocks and the 4 drain clocks of rsd_init, which is well under the 63 clocks that
+  leave room for the 33 in the 96.
 - The refresh requests of one PC reach the port at least 4 clocks apart, because an acknowledged request is
   masked while the moved debt passes the three pick stages. tRREFD (7 slots) is shorter than this spacing and
   never adds to it.
 - A forced bank that is open needs a PRE before its REFpb, so a REFpb costs at most two requests, 8 clocks.
-  Refresh never precharges an unforced bank. An unforced REFpb can still take the pipeline in a clock where
-  no forced bank is ready, during a tRP or tRFCpb, so every REFpb is counted.
-- Three waits come once per update. The first PRE can wait 13 clocks, for tRAS after an ACT issued just
-  before its bank turned forced or for tWR after a WR still in the scheduler pipeline at the stop. The last
-  REFpb waits tRP (6 clocks) and the three pick stages after its PRE, and the ack follows 7 clocks later.
-  These 29 clocks fit in the 96, which the drain path needs for the read latency limit of 24 clocks and the
-  stop and drain pipeline.
+  Refresh never precharges an unforced bank.
+- Four waits come once per update. The unforced REFpb of clock r + 1 takes 4 clocks. The first PRE can wait
+  13 clocks, for tRAS after an ACT issued just before its bank turned forced or for tWR after a WR still in
+  the scheduler pipeline at the stop. The last REFpb waits tRP (6 clocks) and the three pick stages after
+  its PRE, and the ack follows 7 clocks later. These 33 clocks fit in the 96, which the drain path needs for
+  the read latency limit of 24 clocks and the stop and drain pipeline.
 - A bank that needs more than one REFpb waits tRFCpb (64 clocks) between them. With many forced banks the
   requests of the other banks fill that time, but with one or two forced banks the pipeline idles, so each
   REFpb past the first of the most refreshed bank adds 64 clocks.
 - Each REFab can wait tRFCab (140 clocks) for the REFab before it, and the first one for the last REFab of
-  the initialization table.
+  the initialization table or for the tRFCpb of the unforced REFpb.
 
 At most half the banks of a PC pay by REFpb before the ack, because above that count the all-bank fallback
 takes over and pays by REFab. Back-to-back updates at the 4x rate can leave a bank two ticks above the forced
-level, which needs three REFpbs or three REFabs. The worst cases in the default set are these:
+level, which needs three REFpbs or three REFabs. The worst cases in the default set are these, and the ack
+bound of each size is the larger of the two:
 
-====== ==================================== ========================
-Banks  Paid by REFpb (half the banks, K 3)  Paid by REFab (A 3)
-====== ==================================== ========================
-16     416 clocks (B 24)                    516 clocks
-32     608 clocks (B 48)                    516 clocks
-48     800 clocks (B 72)                    516 clocks
-====== ==================================== ========================
+====== ==================================== ======================== ===========
+Banks  Paid by REFpb (half the banks, K 3)  Paid by REFab (A 3)      Ack bound
+====== ==================================== ======================== ===========
+16     416 clocks (B 24)                    516 clocks               516 clocks
+32     608 clocks (B 48)                    516 clocks               608 clocks
+48     800 clocks (B 72)                    516 clocks               800 clocks
+====== ==================================== ======================== ===========
 
-An unforced REFpb issued before the ack adds 8 clocks to these figures. The PHY model counts the REFpb and
-REFab of each PC between the request and the ack and checks the ack against the bound of those counts.
+While refresh cannot keep up with the ticks (a debt outside -8 to +8, see Debt bound), the first forced
+REFpb or REFab before the ack starts a yield in which no bank is forced, so the ack waits for at most one
+forced REFpb with its PRE, or one PREA and REFab, and comes within the same figures.
 
 Command rules
 ~~~~~~~~~~~~~
@@ -656,7 +682,8 @@ would stall the requests queued for it. Within a class the highest debt wins, an
 debt the lowest bank index (SID * 16 + BG * 4 + BA) wins. A refresh command on the port in clock t was picked
 from the debts after the commands and ticks of clock t - 5, the bank states of clock t - 4 and the queues of
 clock t - 5. The pick is made again every clock, so a request that the scheduler cannot take is replaced as
-soon as the state moves. No pull-in is requested while a REFab is due or a self-refresh entry runs.
+soon as the state moves. No pull-in is requested while a REFab is due or a self-refresh entry runs, and
+during an update only refresh at the forced level is requested (see the PHY contract).
 
 A request for a bank at the forced level is forced. The scheduler takes a forced request in the first clock in
 which it is legal, ahead of every queued row command, and keeps ACT and column commands away from the bank

@@ -264,6 +264,7 @@ module rsd_hbmc #(
   wire init_in_update;
   wire init_update_err;
   wire init_ref_enable;
+  wire init_ref_forced;
 
   // AGE HOLD
   // Queued requests do not age in a clock with an update handshake set at the port.
@@ -418,7 +419,8 @@ module rsd_hbmc #(
       .init_busy          (init_busy),
       .init_in_update     (init_in_update),
       .init_update_err    (init_update_err),
-      .init_ref_enable    (init_ref_enable)
+      .init_ref_enable    (init_ref_enable),
+      .init_ref_forced    (init_ref_forced)
   );
 
   rsd_axi #(
@@ -560,6 +562,7 @@ module rsd_hbmc #(
           .cfg_sr_req(cfg_sr_req),
           .axi_outstanding(axi_outstanding),
           .init_ref_enable(init_ref_enable),
+          .init_ref_forced(init_ref_forced),
           .init_stop(init_stop),
           .age_update_hold(age_update_hold),
           .init_req_valid(init_req_valid[pc]),

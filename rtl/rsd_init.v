@@ -26,7 +26,8 @@ module rsd_init (
     init_busy,
     init_in_update,
     init_update_err,
-    init_ref_enable
+    init_ref_enable,
+    init_ref_forced
 );
 
   `include "rsd_defs.vh"
@@ -105,6 +106,7 @@ module rsd_init (
   output wire init_in_update;
   output wire init_update_err;
   output wire init_ref_enable;  // refresh may be issued
+  output wire init_ref_forced;  // only refresh at the forced level may be issued
 
   integer index;
 
@@ -310,21 +312,27 @@ module rsd_init (
   // clocks before the ack as well. Stop holds every PC while the table has not run and while an
   // update is open. Both are flops loaded from the next state, so they change in the same clock as
   // the state and reach the scheduler from a flop.
+  // From the clock a PHY request is seen, and through a controller quiesce, only refresh at the
+  // forced level may go out, so nothing but forced refresh stands between a request and its ack.
   reg ref_enable_q;
+  reg forced_only_q;
   reg stop_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_enable_q <= 1'b0;
+      forced_only_q <= 1'b0;
       stop_q <= 1'b1;
     end else begin
       ref_enable_q <= state_next == ST_RUN && upd_next != UPD_DRAIN &&
           upd_next != UPD_PHY_ACK && upd_next != UPD_CTRL_REQ;
+      forced_only_q <= upd_next != UPD_NONE || phy_update_req;
       stop_q <= state_next != ST_RUN || upd_next != UPD_NONE;
     end
   end
 
   assign init_ref_enable = ref_enable_q;
+  assign init_ref_forced = forced_only_q;
   assign init_stop = stop_q;
 
 endmodule

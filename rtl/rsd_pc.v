@@ -63,6 +63,7 @@ module rsd_pc #(
     cfg_sr_req,
     axi_outstanding,
     init_ref_enable,
+    init_ref_forced,
     init_stop,
     age_update_hold,
     init_req_valid,
@@ -177,6 +178,7 @@ module rsd_pc #(
 
   // INITIALIZATION AND CHANNEL STOP
   input wire init_ref_enable;
+  input wire init_ref_forced;
   input wire init_stop;
   input wire age_update_hold;  // an update handshake is set at the port
   input wire init_req_valid;
@@ -309,6 +311,7 @@ module rsd_pc #(
       .clk            (clk),
       .rst_n          (rst_n),
       .init_ref_enable(init_ref_enable),
+      .init_ref_forced(init_ref_forced),
       .temperature    (temperature),
       .cfg_t_refi     (cfg_t_refi),
       .cfg_temp_2x    (cfg_temp_2x),

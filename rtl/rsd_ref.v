@@ -6,6 +6,7 @@ module rsd_ref #(
     clk,
     rst_n,
     init_ref_enable,
+    init_ref_forced,
     temperature,
     cfg_t_refi,
     cfg_temp_2x,
@@ -97,6 +98,7 @@ module rsd_ref #(
   input wire rst_n;
 
   input wire init_ref_enable;  // requests go out only while set, and ticks run from its first rise
+  input wire init_ref_forced;  // only refresh at the forced level may go out
 
   // RATE AND SELF-REFRESH SETTINGS
   input wire [7:0] temperature;
@@ -580,12 +582,14 @@ module rsd_ref #(
   reg [RSD_ROW_CMD_W-1:0] req_cmd_next;
   reg [RSD_BANK_W-1:0] req_bank_next;
   reg req_forced_next;
+  reg req_quiesce_ok_next;  // may go out while only forced refresh is allowed
 
   always @(*) begin
     req_valid_next  = 1'b0;
     req_cmd_next    = pick_open ? RSD_CMD_PRE : RSD_CMD_REFPB;
     req_bank_next   = pick_bank;
     req_forced_next = 1'b0;
+    req_quiesce_ok_next = 1'b1;
     case (sr_state_q)
       SR_RUN: begin
         if (all_bank_mode) begin
@@ -597,15 +601,18 @@ module rsd_ref #(
           req_valid_next = pick_found && (top_key_s2 > LEVEL_ZERO || pull_allowed) &&
               !(pick_open && (top_key_s2 < KEY_FORCED || yielding));
           req_forced_next = top_key_s2 >= KEY_FORCED && !yielding;
+          req_quiesce_ok_next = req_forced_next;
         end
       end
       SR_PAY: begin
         req_forced_next = 1'b1;
         if (all_bank_pay) begin
           req_valid_next = 1'b1;
-          req_cmd_next   = (|bk_open) ? RSD_CMD_PREA : RSD_CMD_REFAB;
+          req_cmd_next = (|bk_open) ? RSD_CMD_PREA : RSD_CMD_REFAB;
+          req_quiesce_ok_next = more_than_half_q && !yielding;
         end else begin
           req_valid_next = pick_found && top_key_s2 > LEVEL_ZERO;
+          req_quiesce_ok_next = top_key_s2 >= KEY_FORCED;
         end
       end
       SR_CLOSE: begin
@@ -633,6 +640,7 @@ module rsd_ref #(
   reg [RSD_ROW_CMD_W-1:0] req_cmd_q;
   reg [RSD_BANK_W-1:0] req_bank_q;
   reg req_forced_q;
+  reg req_quiesce_ok_q;
   reg ack_q;
   reg ack_late_q;
 
@@ -642,6 +650,7 @@ module rsd_ref #(
       req_cmd_q <= RSD_CMD_REFPB;
       req_bank_q <= {RSD_BANK_W{1'b0}};
       req_forced_q <= 1'b0;
+      req_quiesce_ok_q <= 1'b0;
       ack_q <= 1'b0;
       ack_late_q <= 1'b0;
     end else begin
@@ -649,6 +658,7 @@ module rsd_ref #(
       req_cmd_q <= req_cmd_next;
       req_bank_q <= req_bank_next;
       req_forced_q <= req_forced_next;
+      req_quiesce_ok_q <= req_quiesce_ok_next;
       ack_q <= sc_ref_ack;
       ack_late_q <= ack_q;
     end
@@ -659,8 +669,13 @@ module rsd_ref #(
   // handshaked two clocks before an SRE is still outstanding at it.
   wire sre_blocked = req_cmd_q == RSD_CMD_SRE && (!pc_idle || any_owed);
 
+  // During an update only refresh at the forced level goes out, so the ack bound has no term for
+  // unforced REFpbs or an entry paying owed banks.
+  wire quiesce_blocked = init_ref_forced && !req_quiesce_ok_q;
+
   // OUTPUTS
-  assign ref_req_valid = req_valid_q && !sc_ref_ack && init_ref_enable && !sre_blocked;
+  assign ref_req_valid = req_valid_q && !sc_ref_ack && init_ref_enable && !sre_blocked &&
+      !quiesce_blocked;
   assign ref_req_cmd = req_cmd_q;
   assign ref_req_bank = req_bank_q;
   assign ref_req_forced = req_forced_q;

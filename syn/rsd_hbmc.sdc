@@ -35,6 +35,7 @@ set flop_driven_inputs [dict create \
     cfg_t_rrefd cfg_t_xs cfg_t_ckesr cfg_t_mrd cfg_row_policy cfg_idle_close cfg_age_cap
     cfg_t_refi cfg_temp_2x cfg_temp_4x cfg_temp_hyst cfg_sr_idle cfg_sr_req
     axi_outstanding init_req_mr init_req_value init_req_cmd init_stop init_ref_enable
+    init_ref_forced
   } \
   rsd_axi {
     rst_n cfg_mask_pc cfg_mask_bg0 cfg_mask_bg1 cfg_mask_ba0 cfg_mask_ba1 rq_rd_ready
@@ -69,6 +70,7 @@ set flop_driven_inputs [dict create \
   rsd_ref {
     rst_n cfg_t_refi cfg_temp_2x cfg_temp_4x cfg_temp_hyst cfg_sr_idle cfg_sr_req cfg_t_xs
     rq_rd_bank rq_wr_bank axi_outstanding sc_ref_ack sc_ref_cmd sc_ref_bank init_ref_enable
+    init_ref_forced
   } \
   rsd_rmw {
     rst_n rq_wr_older rq_rmw_rentry

@@ -6,7 +6,8 @@ JOBS ?= 2
 RTL := $(ROOT)/rtl/rsd_csr_age.v $(ROOT)/rtl/rsd_csr.v $(ROOT)/rtl/rsd_init.v
 INCLUDES := $(addprefix $(ROOT)/rtl/include/,rsd_defs.vh rsd_timing.vh rsd_regs.vh)
 BENCH := tb_ctl.sv
-TESTS := registers errors counters strobes table_access init_default init_table init_skew update interval ctrl_forced random service ctrl_hold phy_in_ctrl
+TESTS := registers errors counters strobes table_access init_default init_table init_skew update interval \
+	ctrl_forced random service ctrl_hold phy_in_ctrl update_forced
 SEEDS := 1 2
 
 # The shipped size and the smallest tested size, with a short ID and row.

@@ -109,6 +109,7 @@ module tb_ctl;
   wire [RSD_MR_VALUE_W-1:0] init_req_value;
   wire init_stop;
   wire init_ref_enable;
+  wire init_ref_forced;
 
   rsd_csr #(
       .NUM_BANKS  (NUM_BANKS),
@@ -220,7 +221,8 @@ module tb_ctl;
       .init_busy          (init_busy),
       .init_in_update     (init_in_update),
       .init_update_err    (init_update_err),
-      .init_ref_enable    (init_ref_enable)
+      .init_ref_enable    (init_ref_enable),
+      .init_ref_forced    (init_ref_forced)
   );
 
   // ERRORS
@@ -966,6 +968,7 @@ module tb_ctl;
   int n_ctrl_forced;  // controller quiesces in which a bank turned forced
   int n_phy_in_quiesce;  // PHY requests raised in a controller quiesce
   int n_phy_in_hold;  // PHY requests raised while ctrl_update_req was set
+  int n_forced_only;  // clocks in which only forced refresh may go out
   longint ctrl_start_time;  // first clock of the last controller quiesce
   bit ctrl_forced_seen;
   bit in_update_q;
@@ -1078,6 +1081,16 @@ module tb_ctl;
     if (!ctrl_update_req && ctrl_q) ctrl_end = now;
     if (!ctrl_update_req && ctrl_q) ctrl_ref = now;
     if ((!ctrl_update_req && ctrl_q) || (!init_in_update && now > kept_since + 4)) kept_interval = -1;
+
+    // Only forced refresh from the clock after a PHY request is first seen, and through every
+    // update, to its end.
+    if (model_ready) begin
+      if ((update_req_q || init_in_update) && !init_ref_forced)
+        fail($sformatf("unforced refresh allowed with %s", update_req_q ? "a PHY request seen" : "an update under way"));
+      if (!update_req_q && !init_in_update && init_ref_forced)
+        fail("only forced refresh allowed outside an update");
+      if (init_ref_forced && init_ref_enable) n_forced_only++;
+    end
 
     // status of the update and the channel stop
     if ((phy_update_ack || ctrl_update_req) && !init_in_update) fail("IN_UPDATE low during an update");
@@ -1854,6 +1867,27 @@ module tb_ctl;
     if (n_ctrl_updates < 20) fail($sformatf("only %0d controller updates", n_ctrl_updates));
   endtask
 
+  // PHY and controller updates with forced refresh. Refresh that is not forced must stop in the
+  // clock after a PHY request is seen and stay stopped until the update ends, and in every
+  // controller quiesce.
+  task automatic test_update_forced();
+    init_to_ready();
+    forced_pct = 5;
+    phy_update_pct = 4;
+    hold_min = 5;
+    hold_max = 200;
+    ctrl_ack_max = 100;
+    wr(R_UPDATE_INTERVAL, 700);
+    clocks(40000);
+    phy_update_pct = 0;
+    forced_pct = 0;
+    wr(R_UPDATE_INTERVAL, 0);
+    clocks(1000);
+    if (n_phy_updates < 10) fail($sformatf("only %0d PHY updates", n_phy_updates));
+    if (n_ctrl_updates < 10) fail($sformatf("only %0d controller updates", n_ctrl_updates));
+    if (n_forced_only < 500) fail($sformatf("only %0d clocks of forced refresh alone", n_forced_only));
+  endtask
+
   task automatic test_interval();
     init_to_ready();
     check_interval_bound = 1;
@@ -2050,6 +2084,7 @@ module tb_ctl;
       "ctrl_forced": test_ctrl_forced();
       "ctrl_hold": test_ctrl_hold();
       "phy_in_ctrl": test_phy_in_ctrl();
+      "update_forced": test_update_forced();
       "random": test_random();
       "service": test_service();
       default: fail($sformatf("unknown test %s", test_name));

@@ -50,6 +50,7 @@ module tb_ref;
 
   // DESIGN PORTS
   logic init_ref_enable;
+  logic init_ref_forced;
   logic [7:0] temperature;
   logic [RSD_REFI_W-1:0] cfg_t_refi;
   logic [7:0] cfg_temp_2x;
@@ -87,6 +88,7 @@ module tb_ref;
       .clk            (clk),
       .rst_n          (rst_n),
       .init_ref_enable(init_ref_enable),
+      .init_ref_forced(init_ref_forced),
       .temperature    (temperature),
       .cfg_t_refi     (cfg_t_refi),
       .cfg_temp_2x    (cfg_temp_2x),
@@ -455,6 +457,14 @@ module tb_ref;
       due = h_exit[s];
     end else if (h_fb[s]) begin
       due = 1;
+    end else if (init_ref_forced) begin
+      // during an update only the forced level, and an entry with nothing owed
+      bit owed_any = 0;
+      for (int b = 0; b < NB; b++) begin
+        if (debt[b] >= DEBT_FORCED && !yielding() && (bk_open[b] || bk_refpb_ok[b])) due = 1;
+        if (debt[b] >= 1) owed_any = 1;
+      end
+      if (latch && !owed_any) due = 1;
     end else begin
       bit owed_waiting = 0;
       for (int b = 0; b < NB; b++) begin
@@ -555,6 +565,13 @@ module tb_ref;
     if (in_sr && cmd != RSD_CMD_SRX) begin
       fail($sformatf("%s requested in self-refresh", cmd_name(cmd)));
       return;
+    end
+    // during an update only refresh at the forced level, and the fallback, may be requested
+    if (init_ref_forced) begin
+      if ((cmd == RSD_CMD_REFPB || cmd == RSD_CMD_PRE) && b < NB &&
+          (!ever_debt_at_least(b, DEBT_FORCED, W_REQ) || (cmd == RSD_CMD_REFPB && !ref_req_forced)))
+        fail($sformatf("%s of bank %0d below the forced level during an update", cmd_name(cmd), b));
+      if (cmd == RSD_CMD_REFAB && !ever_fb(W_REQ)) fail("REFab without the fallback during an update");
     end
     case (cmd)
       RSD_CMD_REFPB: begin
@@ -930,6 +947,7 @@ module tb_ref;
   logic [RSD_ROW_CMD_W-1:0] next_cmd;
   logic [RSD_BANK_W-1:0] next_bank;
   logic next_enable;
+  logic next_forced_only;
 
   // A row command of the queued traffic. Held banks and the bank of a forced refresh get no ACT,
   // as rsd_pc and rsd_sched arrange.
@@ -1040,29 +1058,36 @@ module tb_ref;
     case (init_state)
       INIT_TABLE: begin
         next_enable = 0;
+        next_forced_only = 0;
         stop_traffic = 1;
         init_left--;
         if (init_left <= 0) init_state = INIT_RUN;
       end
       INIT_RUN: begin
         next_enable = 1;
+        next_forced_only = 0;
         stop_traffic = 0;
         if (update_pct > 0 && int'(rnd() % 1000) < update_pct) begin
           init_state = INIT_STOP;
+          init_left = pick(4, 60);
           n_updates++;
         end
       end
       INIT_STOP: begin
-        // The channel stops and every forced refresh goes out before the PHY owns it.
+        // The channel stops for the drain, only forced refresh may go out, and every forced
+        // refresh goes out before the PHY owns it.
         next_enable = 1;
+        next_forced_only = 1;
         stop_traffic = 1;
-        if (!ref_forced_any && !fallback_due()) begin
+        if (init_left > 0) init_left--;
+        if (init_left <= 0 && !ref_forced_any && !fallback_due()) begin
           init_state = INIT_OWN;
           init_left  = pick(update_min, update_max);
         end
       end
       default: begin
         next_enable = 0;
+        next_forced_only = 1;
         stop_traffic = 1;
         init_left--;
         if (init_left <= 0) init_state = INIT_RUN;
@@ -1129,6 +1154,7 @@ module tb_ref;
     sc_ref_cmd <= next_cmd;
     sc_ref_bank <= next_bank;
     init_ref_enable <= next_enable;
+    init_ref_forced <= next_forced_only;
     temperature <= 8'(temp_set);
     cfg_temp_2x <= 8'(temp_2x_set);
     cfg_temp_4x <= 8'(temp_4x_set);
@@ -1169,6 +1195,7 @@ module tb_ref;
     next_cmd = RSD_CMD_ACT;
     next_bank = 0;
     next_enable = 0;
+    next_forced_only = 0;
     drive_inputs();
     repeat (length) @(negedge clk);
     rst_n = 1;
