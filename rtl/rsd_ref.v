@@ -6,6 +6,7 @@ module rsd_ref #(
     clk,
     rst_n,
     init_ref_enable,
+    init_ref_forced,
     temperature,
     cfg_t_refi,
     cfg_temp_2x,
@@ -51,6 +52,11 @@ module rsd_ref #(
   localparam signed [RSD_DEBT_W-1:0] DEBT_PULL_MIN = -5'sd6;  // a pull-in leaves at least -7
   localparam signed [RSD_DEBT_W-1:0] DEBT_MIN = -5'sd8;
   localparam signed [RSD_DEBT_W-1:0] DEBT_MAX = 5'sd8;
+  localparam signed [RSD_DEBT_W-1:0] DEBT_CEILING = 5'sd15;
+
+  // Forced refresh yields this long after each forced refresh while a debt is out of range
+  localparam integer YIELD_W = 11;
+  localparam [YIELD_W-1:0] YIELD_CLOCKS = 11'd1024;
 
   // Debt as an unsigned level, -8 at 0 and +8 at 16
   localparam integer LEVEL_W = 5;
@@ -92,6 +98,7 @@ module rsd_ref #(
   input wire rst_n;
 
   input wire init_ref_enable;  // requests go out only while set, and ticks run from its first rise
+  input wire init_ref_forced;  // only refresh at the forced level may go out
 
   // RATE AND SELF-REFRESH SETTINGS
   input wire [7:0] temperature;
@@ -139,12 +146,13 @@ module rsd_ref #(
   // TEMPERATURE RATE
   reg [1:0] rate_q;
   reg [1:0] rate_next;
-  wire [8:0] temp_2x_low = {1'b0, cfg_temp_2x} - {5'd0, cfg_temp_hyst};
-  wire [8:0] temp_4x_low = {1'b0, cfg_temp_4x} - {5'd0, cfg_temp_hyst};
+  wire [7:0] hyst = {4'd0, cfg_temp_hyst};
+  wire [7:0] temp_2x_low = cfg_temp_2x > hyst ? cfg_temp_2x - hyst : 8'd0;
+  wire [7:0] temp_4x_low = cfg_temp_4x > hyst ? cfg_temp_4x - hyst : 8'd0;
   wire temp_at_2x = temperature >= cfg_temp_2x;
   wire temp_at_4x = temperature >= cfg_temp_4x;
-  wire temp_below_2x = {1'b0, temperature} < temp_2x_low;
-  wire temp_below_4x = {1'b0, temperature} < temp_4x_low;
+  wire temp_below_2x = temperature < temp_2x_low;
+  wire temp_below_4x = temperature < temp_4x_low;
 
   always @(*) begin
     rate_next = rate_q;
@@ -172,12 +180,20 @@ module rsd_ref #(
     end
   end
 
+  // PORT COMMANDS
+  wire ack_refpb = sc_ref_ack && sc_ref_cmd == RSD_CMD_REFPB;
+  wire ack_refab = sc_ref_ack && sc_ref_cmd == RSD_CMD_REFAB;
+  wire ack_sre = sc_ref_ack && sc_ref_cmd == RSD_CMD_SRE;
+  wire ack_srx = sc_ref_ack && sc_ref_cmd == RSD_CMD_SRX;
+
   // TICK
   // An interval restarts from zero at every tick. A rate that rises below the clocks already run
   // ends the interval with one tick, and the ticks it would have owed are never charged back, so
   // ticks stay at least one 4x interval apart and a rate step cannot push a debt past +8.
   // The last clock count of an interval is kept for each rate, and the one of rate_q is
   // registered with it, which keeps the shift and the subtract off the sensor and debt paths.
+  // The SRX restarts the interval like a tick, so no tick of the schedule before the entry is
+  // charged after the exit.
   reg started_q;
   reg [RSD_REFI_W-1:0] elapsed_q;
   reg [RSD_REFI_W-1:0] last_1x_q;
@@ -200,7 +216,7 @@ module rsd_ref #(
       last_4x_q <= {RSD_REFI_W{1'b0}};
     end else begin
       if (init_ref_enable) started_q <= 1'b1;
-      if (!started_q || tick) elapsed_q <= {RSD_REFI_W{1'b0}};
+      if (!started_q || tick || ack_srx) elapsed_q <= {RSD_REFI_W{1'b0}};
       else elapsed_q <= elapsed_q + 1'b1;
       last_1x_q <= (period_1x == {RSD_REFI_W{1'b0}}) ? period_1x : period_1x - 1'b1;
       last_2x_q <= (period_2x == {RSD_REFI_W{1'b0}}) ? period_2x : period_2x - 1'b1;
@@ -246,13 +262,21 @@ module rsd_ref #(
 
   // DEBT
   reg signed [RSD_DEBT_W-1:0] debt_q[0:NUM_BANKS-1];
-  wire ack_refpb = sc_ref_ack && sc_ref_cmd == RSD_CMD_REFPB;
-  wire ack_refab = sc_ref_ack && sc_ref_cmd == RSD_CMD_REFAB;
-  wire ack_sre = sc_ref_ack && sc_ref_cmd == RSD_CMD_SRE;
-  wire ack_srx = sc_ref_ack && sc_ref_cmd == RSD_CMD_SRX;
   wire tick_counts = tick && !ack_sre && sr_state_q != SR_IN && sr_state_q != SR_EXIT;
   reg debt_err_q;
   reg debt_err_next;
+  reg [NUM_BANKS-1:0] refreshed;
+  reg [NUM_BANKS-1:0] tick_adds;
+
+  // Ceiling
+  // A tick that would lift a bank above +15 is dropped, so the count never wraps and a bank that
+  // refresh cannot keep up with stays owed.
+  always @(*) begin
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      refreshed[bank] = ack_refab || (ack_refpb && sc_ref_bank == bank[RSD_BANK_W-1:0]);
+      tick_adds[bank] = tick_counts && (debt_q[bank] != DEBT_CEILING || refreshed[bank]);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -266,7 +290,7 @@ module rsd_ref #(
     end else begin
       for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
         debt_q[bank] <= debt_q[bank]
-            + {{(RSD_DEBT_W-1){1'b0}}, tick_counts}
+            + {{(RSD_DEBT_W-1){1'b0}}, tick_adds[bank]}
             - {{(RSD_DEBT_W-1){1'b0}}, ack_refab}
             - {{(RSD_DEBT_W-1){1'b0}},
                ack_refpb && sc_ref_bank == bank[RSD_BANK_W-1:0]};
@@ -325,8 +349,34 @@ module rsd_ref #(
     end
   end
 
+  // YIELD
+  // While a debt is out of range, refresh cannot keep up with the ticks and forced refresh would
+  // hold the banks for good. A REFpb of a forced bank or a REFab outside a yield then starts one, in
+  // which nothing is forced or held, so queued requests still get their row commands and columns.
+  reg [YIELD_W-1:0] yield_left_q;
+  reg ack_forced_bank;
+  wire yielding = yield_left_q != {YIELD_W{1'b0}};
+
+  always @(*) begin
+    ack_forced_bank = 1'b0;
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      if (sc_ref_bank == bank[RSD_BANK_W-1:0] && forced_q[bank]) ack_forced_bank = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      yield_left_q <= {YIELD_W{1'b0}};
+    end else if (debt_err_q && !yielding && (ack_refab || (ack_refpb && ack_forced_bank))) begin
+      yield_left_q <= YIELD_CLOCKS;
+    end else if (yielding) begin
+      yield_left_q <= yield_left_q - 1'b1;
+    end
+  end
+
+  wire [NUM_BANKS-1:0] forced_live = yielding ? {NUM_BANKS{1'b0}} : forced_q;
   wire any_owed = |owed_q;
-  wire all_bank_mode = more_than_half_q && !(|floor_q);
+  wire all_bank_mode = more_than_half_q && !(|floor_q) && !yielding;
   wire all_bank_pay = entry_refab_q && !(|floor_q);
 
   // PICK STAGE 1
@@ -359,7 +409,7 @@ module rsd_ref #(
 
       cand_now[bank] = 1'b0;
       if (sr_state_q == SR_RUN) begin
-        cand_now[bank] = (debt_q[bank] >= DEBT_FORCED && bk_open[bank]) ||
+        cand_now[bank] = (debt_q[bank] >= DEBT_FORCED && bk_open[bank] && !yielding) ||
             (debt_q[bank] >= DEBT_OWED && !bk_open[bank] && bk_refpb_ok[bank]) ||
             (pull_allowed && debt_q[bank] >= DEBT_PULL_MIN && !busy_q[bank] &&
              !bk_open[bank] && bk_refpb_ok[bank]);
@@ -532,12 +582,14 @@ module rsd_ref #(
   reg [RSD_ROW_CMD_W-1:0] req_cmd_next;
   reg [RSD_BANK_W-1:0] req_bank_next;
   reg req_forced_next;
+  reg req_quiesce_ok_next;  // may go out while only forced refresh is allowed
 
   always @(*) begin
     req_valid_next  = 1'b0;
     req_cmd_next    = pick_open ? RSD_CMD_PRE : RSD_CMD_REFPB;
     req_bank_next   = pick_bank;
     req_forced_next = 1'b0;
+    req_quiesce_ok_next = 1'b1;
     case (sr_state_q)
       SR_RUN: begin
         if (all_bank_mode) begin
@@ -547,17 +599,20 @@ module rsd_ref #(
         end else begin
           // A pull-in, or a PRE of an unforced bank, picked before the state moved is dropped.
           req_valid_next = pick_found && (top_key_s2 > LEVEL_ZERO || pull_allowed) &&
-              !(pick_open && top_key_s2 < KEY_FORCED);
-          req_forced_next = top_key_s2 >= KEY_FORCED;
+              !(pick_open && (top_key_s2 < KEY_FORCED || yielding));
+          req_forced_next = top_key_s2 >= KEY_FORCED && !yielding;
+          req_quiesce_ok_next = req_forced_next;
         end
       end
       SR_PAY: begin
         req_forced_next = 1'b1;
         if (all_bank_pay) begin
           req_valid_next = 1'b1;
-          req_cmd_next   = (|bk_open) ? RSD_CMD_PREA : RSD_CMD_REFAB;
+          req_cmd_next = (|bk_open) ? RSD_CMD_PREA : RSD_CMD_REFAB;
+          req_quiesce_ok_next = more_than_half_q && !yielding;
         end else begin
           req_valid_next = pick_found && top_key_s2 > LEVEL_ZERO;
+          req_quiesce_ok_next = top_key_s2 >= KEY_FORCED;
         end
       end
       SR_CLOSE: begin
@@ -585,6 +640,7 @@ module rsd_ref #(
   reg [RSD_ROW_CMD_W-1:0] req_cmd_q;
   reg [RSD_BANK_W-1:0] req_bank_q;
   reg req_forced_q;
+  reg req_quiesce_ok_q;
   reg ack_q;
   reg ack_late_q;
 
@@ -594,6 +650,7 @@ module rsd_ref #(
       req_cmd_q <= RSD_CMD_REFPB;
       req_bank_q <= {RSD_BANK_W{1'b0}};
       req_forced_q <= 1'b0;
+      req_quiesce_ok_q <= 1'b0;
       ack_q <= 1'b0;
       ack_late_q <= 1'b0;
     end else begin
@@ -601,6 +658,7 @@ module rsd_ref #(
       req_cmd_q <= req_cmd_next;
       req_bank_q <= req_bank_next;
       req_forced_q <= req_forced_next;
+      req_quiesce_ok_q <= req_quiesce_ok_next;
       ack_q <= sc_ref_ack;
       ack_late_q <= ack_q;
     end
@@ -611,13 +669,18 @@ module rsd_ref #(
   // handshaked two clocks before an SRE is still outstanding at it.
   wire sre_blocked = req_cmd_q == RSD_CMD_SRE && (!pc_idle || any_owed);
 
+  // During an update only refresh at the forced level goes out, so the ack bound has no term for
+  // unforced REFpbs or an entry paying owed banks.
+  wire quiesce_blocked = init_ref_forced && !req_quiesce_ok_q;
+
   // OUTPUTS
-  assign ref_req_valid = req_valid_q && !sc_ref_ack && init_ref_enable && !sre_blocked;
+  assign ref_req_valid = req_valid_q && !sc_ref_ack && init_ref_enable && !sre_blocked &&
+      !quiesce_blocked;
   assign ref_req_cmd = req_cmd_q;
   assign ref_req_bank = req_bank_q;
   assign ref_req_forced = req_forced_q;
-  assign ref_hold = (all_bank_mode || sr_state_q != SR_RUN) ? {NUM_BANKS{1'b1}} : forced_q;
-  assign ref_forced_any = |forced_q;
+  assign ref_hold = (all_bank_mode || sr_state_q != SR_RUN) ? {NUM_BANKS{1'b1}} : forced_live;
+  assign ref_forced_any = |forced_live;
   assign ref_rate = rate_q;
   assign ref_in_sr = sr_state_q == SR_IN || bk_in_sr;
   assign ref_sr_busy = sr_state_q == SR_IN || sr_state_q == SR_EXIT || xs_running;

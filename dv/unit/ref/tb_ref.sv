@@ -27,6 +27,10 @@ module tb_ref;
   localparam int DEBT_PULL_FLOOR = -7;
   localparam int DEBT_MIN = -8;
   localparam int DEBT_MAX = 8;
+  localparam int DEBT_CEILING = 15;
+
+  // Clocks that forced refresh yields after a forced REFpb or a REFab while a debt is out of range
+  localparam int YIELD_CLOCKS = 1024;
 
   // tRFCab over tRREFD in slots of the default set, 280 / 7
   localparam int ENTRY_REFAB_BANKS = 40;
@@ -46,6 +50,7 @@ module tb_ref;
 
   // DESIGN PORTS
   logic init_ref_enable;
+  logic init_ref_forced;
   logic [7:0] temperature;
   logic [RSD_REFI_W-1:0] cfg_t_refi;
   logic [7:0] cfg_temp_2x;
@@ -83,6 +88,7 @@ module tb_ref;
       .clk            (clk),
       .rst_n          (rst_n),
       .init_ref_enable(init_ref_enable),
+      .init_ref_forced(init_ref_forced),
       .temperature    (temperature),
       .cfg_t_refi     (cfg_t_refi),
       .cfg_temp_2x    (cfg_temp_2x),
@@ -174,6 +180,9 @@ module tb_ref;
   int update_max;
   bit expect_debt_err;  // the test drives the debt out of range on purpose
   int temp_set;
+  int temp_2x_set;
+  int temp_4x_set;
+  int hyst_set;
   int refi_set;
   bit sr_req_set;
   int sr_idle_set;
@@ -198,6 +207,7 @@ module tb_ref;
   bit busy_1;
   bit busy_2;
   bit latch;  // self-refresh wanted and no request since
+  longint yield_until;  // last clock of the current yield
   bit err_seen;
 
   // statistics
@@ -257,6 +267,7 @@ module tb_ref;
   bit h_exit[HIST];
   bit h_range[HIST];
   bit h_port[HIST];
+  bit h_yield[HIST];
   int h_owed[HIST];
   int h_rate[HIST];
   longint hist_start;
@@ -291,6 +302,8 @@ module tb_ref;
   int e_bank[2*QD];
   bit [COLS-1:0] e_pend[2*QD];
   bit e_sticky[2*QD];  // never served, so its bank stays busy
+  longint e_since[2*QD];  // clock the entry reached the queue
+  longint max_entry_wait;
 
   // PHY updates and initialization, as rsd_init drives the enable
   localparam int INIT_RUN = 0;
@@ -320,10 +333,14 @@ module tb_ref;
     return n;
   endfunction
 
+  function automatic bit yielding();
+    return now <= yield_until;
+  endfunction
+
   function automatic bit fallback_due();
     bit floor_hit = 0;
     for (int b = 0; b < NB; b++) floor_hit |= (debt[b] <= DEBT_MIN);
-    return forced_count() > NB / 2 && !floor_hit;
+    return forced_count() > NB / 2 && !floor_hit && !yielding();
   endfunction
 
   function automatic int interval();
@@ -346,6 +363,8 @@ module tb_ref;
     enabled_since_wanted = 100000;
     ticks_since_paid = 0;
     latch = 0;
+    yield_until = -1;
+    max_entry_wait = 0;
     hist_start = now + 1;
     for (int b = 0; b < NB; b++) begin
       b_open[b] = 0;
@@ -387,6 +406,7 @@ module tb_ref;
     h_owed[s] = 0;
     for (int b = 0; b < NB; b++) h_owed[s] += debt[b] >= 1;
     h_port[s] = axi_outstanding;
+    h_yield[s] = yielding();
     for (int b = 0; b < NB; b++) begin
       h_debt[s][b] = debt[b];
       h_busy[s][b] = bank_busy(b);
@@ -437,10 +457,18 @@ module tb_ref;
       due = h_exit[s];
     end else if (h_fb[s]) begin
       due = 1;
+    end else if (init_ref_forced) begin
+      // during an update only the forced level, and an entry with nothing owed
+      bit owed_any = 0;
+      for (int b = 0; b < NB; b++) begin
+        if (debt[b] >= DEBT_FORCED && !yielding() && (bk_open[b] || bk_refpb_ok[b])) due = 1;
+        if (debt[b] >= 1) owed_any = 1;
+      end
+      if (latch && !owed_any) due = 1;
     end else begin
       bit owed_waiting = 0;
       for (int b = 0; b < NB; b++) begin
-        if (debt[b] >= DEBT_FORCED && bk_open[b]) due = 1;
+        if (debt[b] >= DEBT_FORCED && bk_open[b] && !yielding()) due = 1;
         if (debt[b] >= 1 && !bk_open[b] && bk_refpb_ok[b]) due = 1;
         if (!latch && !h_busy[s][b] && debt[b] > DEBT_PULL_FLOOR && !bk_open[b] && bk_refpb_ok[b])
           due = 1;
@@ -487,6 +515,16 @@ module tb_ref;
     return m;
   endfunction
 
+  function automatic bit ever_yield(int span);
+    for (int k = 0; k <= span; k++) if (h_yield[slot(now-k)]) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit steady_yield(int span);
+    for (int k = 0; k <= span; k++) if (!h_yield[slot(now-k)]) return 0;
+    return 1;
+  endfunction
+
   function automatic bit ever_fb(int span);
     for (int k = 0; k <= span; k++) if (h_fb[slot(now-k)]) return 1;
     return 0;
@@ -528,6 +566,13 @@ module tb_ref;
       fail($sformatf("%s requested in self-refresh", cmd_name(cmd)));
       return;
     end
+    // during an update only refresh at the forced level, and the fallback, may be requested
+    if (init_ref_forced) begin
+      if ((cmd == RSD_CMD_REFPB || cmd == RSD_CMD_PRE) && b < NB &&
+          (!ever_debt_at_least(b, DEBT_FORCED, W_REQ) || (cmd == RSD_CMD_REFPB && !ref_req_forced)))
+        fail($sformatf("%s of bank %0d below the forced level during an update", cmd_name(cmd), b));
+      if (cmd == RSD_CMD_REFAB && !ever_fb(W_REQ)) fail("REFab without the fallback during an update");
+    end
     case (cmd)
       RSD_CMD_REFPB: begin
         if (b >= NB) begin
@@ -542,7 +587,7 @@ module tb_ref;
         end
         if (ref_req_forced && !ever_debt_at_least(b, DEBT_FORCED, W_REQ) && !ever_sr_activity(W_REQ))
           fail($sformatf("REFpb of bank %0d marked forced below the forced level", b));
-        if (!ref_req_forced && !ever_debt_below(b, DEBT_FORCED, W_REQ))
+        if (!ref_req_forced && !ever_debt_below(b, DEBT_FORCED, W_REQ) && !ever_yield(W_REQ))
           fail($sformatf("REFpb of forced bank %0d not marked forced", b));
         check_priority(b, cmd);
       end
@@ -553,6 +598,7 @@ module tb_ref;
                  !(ever_sr_activity(W_REQ) && ever_debt_at_least(b, 1, W_REQ)))
           fail($sformatf("refresh PRE of bank %0d below the forced level", b));
         if (!ref_req_forced) fail("refresh PRE not marked forced");
+        if (steady_yield(W_REQ)) fail($sformatf("refresh PRE of bank %0d during a yield", b));
       end
       RSD_CMD_PREA, RSD_CMD_REFAB: begin
         if (!ever_fb(W_REQ) && !ever_sr_activity(W_REQ))
@@ -592,7 +638,8 @@ module tb_ref;
   function automatic void check_priority(int b, int cmd);
     int s = slot(now - 3);
     int sb = slot(now - 4);
-    int db = h_debt[s][b];
+    // a debt above +8 ranks as +8
+    int db = h_debt[s][b] > DEBT_MAX ? DEBT_MAX : h_debt[s][b];
     int class_b = pick_class(db, h_queued[sb][b]);
     bit pull_pick = db <= 0;
     if (!window_ok(5)) return;
@@ -601,9 +648,10 @@ module tb_ref;
       fail($sformatf("REFpb of bank %0d, not ready when picked", b));
     priority_checks++;
     for (int c = 0; c < NB; c++) begin
-      int dc = h_debt[s][c];
+      int dc = h_debt[s][c] > DEBT_MAX ? DEBT_MAX : h_debt[s][c];
       int class_c = pick_class(dc, h_queued[sb][c]);
-      bit owed_cand = (dc >= DEBT_FORCED && h_open[s][c]) || (dc >= 1 && !h_open[s][c] && h_rok[s][c]);
+      bit owed_cand = (dc >= DEBT_FORCED && h_open[s][c] && !h_yield[s]) ||
+          (dc >= 1 && !h_open[s][c] && h_rok[s][c]);
       bit pull_cand = dc >= DEBT_PULL_FLOOR + 1 && !h_queued[sb][c] && !h_open[s][c] && h_rok[s][c];
       if (c == b || !(owed_cand || (pull_pick && pull_cand))) continue;
       if (class_c > class_b || (class_c == class_b && (dc > db || (dc == db && c < b)))) begin
@@ -630,7 +678,7 @@ module tb_ref;
     // forced level and holds
     for (int k = 0; k <= W_OUT; k++) begin
       bit any = 0;
-      for (int b = 0; b < NB; b++) any |= h_debt[slot(now-k)][b] >= DEBT_FORCED;
+      for (int b = 0; b < NB; b++) any |= h_debt[slot(now-k)][b] >= DEBT_FORCED && !h_yield[slot(now-k)];
       all_forced &= any;
       none_forced &= !any;
     end
@@ -638,8 +686,10 @@ module tb_ref;
     if (none_forced && ref_forced_any) fail("ref_forced_any high with no bank at the forced level");
     allowance = ever_fb(W_OUT) || ever_sr_activity(W_OUT);
     for (int b = 0; b < NB; b++) begin
-      if (!ever_debt_below(b, DEBT_FORCED, W_OUT) && !ref_hold[b])
+      if (!ever_debt_below(b, DEBT_FORCED, W_OUT) && !ever_yield(W_OUT) && !ref_hold[b])
         fail($sformatf("forced bank %0d not held", b));
+      if (steady_yield(W_OUT) && !allowance && ref_hold[b])
+        fail($sformatf("bank %0d held during a yield", b));
       if (!ever_debt_at_least(b, DEBT_FORCED, W_OUT) && !allowance && ref_hold[b])
         fail($sformatf("bank %0d held below the forced level", b));
     end
@@ -678,7 +728,7 @@ module tb_ref;
     if (in_sr) return "no SRX request with a queued request or the self-refresh request dropped";
     if (fallback_due()) return "no PREA or REFab request with more than half the banks forced";
     for (int b = 0; b < NB; b++) begin
-      if (debt[b] >= DEBT_FORCED && bk_open[b])
+      if (debt[b] >= DEBT_FORCED && bk_open[b] && !yielding())
         return $sformatf("no PRE request for open forced bank %0d", b);
       if (debt[b] >= 1 && !bk_open[b] && bk_refpb_ok[b])
         return $sformatf("no request with bank %0d owed %0d and ready", b, debt[b]);
@@ -719,6 +769,12 @@ module tb_ref;
         elapsed = 0;
       end
     end
+
+    // A REFpb of a forced bank or a REFab outside a yield, after a clock with a debt out of range,
+    // starts a yield.
+    if (sc_ref_ack && window_ok(2) && !h_range[slot(now-1)] && !yielding() &&
+        (cmd == RSD_CMD_REFAB || (cmd == RSD_CMD_REFPB && b < NB && h_debt[slot(now-1)][b] >= DEBT_FORCED)))
+      yield_until = now + YIELD_CLOCKS;
 
     if (sc_ref_ack) begin
       case (cmd)
@@ -765,6 +821,8 @@ module tb_ref;
           for (int c = 0; c < NB; c++) debt[c] = 0;
           in_sr = 0;
           srx_time = now;
+          // ticks count again from the SRX
+          elapsed = 0;
           last_busy = now;
           last_busy_old = now;
         end
@@ -778,7 +836,7 @@ module tb_ref;
       ticks_at[mrate]++;
       ticks_since_paid++;
       if (!was_in_sr && !(sc_ref_ack && (cmd == RSD_CMD_SRE || cmd == RSD_CMD_SRX))) begin
-        for (int c = 0; c < NB; c++) debt[c]++;
+        for (int c = 0; c < NB; c++) if (debt[c] < DEBT_CEILING) debt[c]++;
         last_tick_time = now;
       end
     end
@@ -889,6 +947,7 @@ module tb_ref;
   logic [RSD_ROW_CMD_W-1:0] next_cmd;
   logic [RSD_BANK_W-1:0] next_bank;
   logic next_enable;
+  logic next_forced_only;
 
   // A row command of the queued traffic. Held banks and the bank of a forced refresh get no ACT,
   // as rsd_pc and rsd_sched arrange.
@@ -942,6 +1001,7 @@ module tb_ref;
       served++;
       if (e_pend[e] == 0) begin
         longint done = now + 1 + pick(0, port_tail_max);
+        if (now + 1 - e_since[e] > max_entry_wait) max_entry_wait = now + 1 - e_since[e];
         e_valid[e] = 0;
         if (done > port_done_until) port_done_until = done;
       end
@@ -983,6 +1043,7 @@ module tb_ref;
         e_valid[e] = 1;
         e_bank[e] = in_flight[i].bank;
         e_pend[e] = in_flight[i].pend;
+        e_since[e] = now + 1;
         e_reserved[e] = 0;
         in_flight.delete(i);
       end
@@ -997,29 +1058,36 @@ module tb_ref;
     case (init_state)
       INIT_TABLE: begin
         next_enable = 0;
+        next_forced_only = 0;
         stop_traffic = 1;
         init_left--;
         if (init_left <= 0) init_state = INIT_RUN;
       end
       INIT_RUN: begin
         next_enable = 1;
+        next_forced_only = 0;
         stop_traffic = 0;
         if (update_pct > 0 && int'(rnd() % 1000) < update_pct) begin
           init_state = INIT_STOP;
+          init_left = pick(4, 60);
           n_updates++;
         end
       end
       INIT_STOP: begin
-        // The channel stops and every forced refresh goes out before the PHY owns it.
+        // The channel stops for the drain, only forced refresh may go out, and every forced
+        // refresh goes out before the PHY owns it.
         next_enable = 1;
+        next_forced_only = 1;
         stop_traffic = 1;
-        if (!ref_forced_any && !fallback_due()) begin
+        if (init_left > 0) init_left--;
+        if (init_left <= 0 && !ref_forced_any && !fallback_due()) begin
           init_state = INIT_OWN;
           init_left  = pick(update_min, update_max);
         end
       end
       default: begin
         next_enable = 0;
+        next_forced_only = 1;
         stop_traffic = 1;
         init_left--;
         if (init_left <= 0) init_state = INIT_RUN;
@@ -1086,7 +1154,11 @@ module tb_ref;
     sc_ref_cmd <= next_cmd;
     sc_ref_bank <= next_bank;
     init_ref_enable <= next_enable;
+    init_ref_forced <= next_forced_only;
     temperature <= 8'(temp_set);
+    cfg_temp_2x <= 8'(temp_2x_set);
+    cfg_temp_4x <= 8'(temp_4x_set);
+    cfg_temp_hyst <= 4'(hyst_set);
     cfg_t_refi <= RSD_REFI_W'(refi_set);
     cfg_sr_req <= sr_req_set;
     cfg_sr_idle <= 16'(sr_idle_set);
@@ -1123,6 +1195,7 @@ module tb_ref;
     next_cmd = RSD_CMD_ACT;
     next_bank = 0;
     next_enable = 0;
+    next_forced_only = 0;
     drive_inputs();
     repeat (length) @(negedge clk);
     rst_n = 1;
@@ -1147,6 +1220,9 @@ module tb_ref;
     update_max = 400;
     expect_debt_err = 0;
     temp_set = 40;
+    temp_2x_set = 85;
+    temp_4x_set = 95;
+    hyst_set = 2;
     refi_set = REFI_SLOTS;
     sr_req_set = 0;
     sr_idle_set = 0;
@@ -1630,6 +1706,113 @@ module tb_ref;
                      model_err_time));
   endtask
 
+  // TICKS AFTER SELF-REFRESH
+  // An idle PC is pulled in to -7 and enters self-refresh. The request is cleared so that the SRX
+  // comes 60 to 200 clocks before the interval that ran at the entry would have ended. The model
+  // restarts every debt at zero and the interval at the SRX, so a tick on the old schedule shows
+  // as a pull-in below -7 or a request the model does not expect.
+  task automatic test_srx_restart();
+    arrive_pct = 0;
+    grant_pct = 100;
+    wait_ready();
+    for (int round = 0; round < 6; round++) begin
+      int early = pick(60, 200);
+      int ticks_before;
+      longint srx_before;
+      temp_set = round < 3 ? 40 : 90;
+      clocks(4000);
+      sr_req_set = 1;
+      for (int n = 0; n < 20000 && !in_sr; n++) @(negedge clk);
+      if (!in_sr) fail($sformatf("round %0d: no self-refresh entry", round));
+      clocks(pick(10, 200));
+      for (int n = 0; n < 20000 && interval() - elapsed != early + 2; n++) @(negedge clk);
+      srx_before = srx_time;
+      sr_req_set = 0;
+      for (int n = 0; n < 100 && srx_time == srx_before; n++) @(negedge clk);
+      if (srx_time == srx_before) begin
+        fail($sformatf("round %0d: no SRX", round));
+        continue;
+      end
+      if (interval() - elapsed < 50)
+        fail($sformatf("round %0d: SRX only %0d clocks before the old interval end", round,
+                       interval() - elapsed));
+      ticks_before = ticks;
+      for (int n = 0; n < 100000 && ticks < ticks_before + 2; n++) @(negedge clk);
+    end
+    if (n_srx < 6) fail($sformatf("only %0d SRX", n_srx));
+  endtask
+
+  // REFRESH THAT CANNOT KEEP UP
+  // An idle PC with a tREFI of 100 to 180 slots owes more than refresh can pay, so the debts climb
+  // to the ceiling of +15 and stay out of range, and ref_debt_err stays set. With a tREFI of 34
+  // slots and traffic, forced refresh yields after each REFab or forced REFpb, and every queued
+  // request is still served.
+  task automatic test_overrun();
+    int refab_before;
+    int refpb_before;
+    expect_debt_err = 1;
+    arrive_pct = 0;
+    grant_pct = 100;
+    refi_set = pick(100, 180);
+    wait_ready();
+    clocks(6000);
+    if (max_debt_seen != DEBT_CEILING) fail($sformatf("debt reached %0d, expected the ceiling %0d",
+                                                      max_debt_seen, DEBT_CEILING));
+    refpb_before = n_refpb;
+    refab_before = n_refab;
+    clocks(8000);
+    if (n_refpb - refpb_before + n_refab - refab_before < 40)
+      fail($sformatf("only %0d REFpb and %0d REFab in 8,000 clocks of overrun", n_refpb - refpb_before,
+                     n_refab - refab_before));
+
+    refi_set = 34;
+    arrive_pct = 30;
+    act_pct = 80;
+    serve_pct = 40;
+    row_pct = 80;
+    grant_pct = 50;
+    max_entry_wait = 0;
+    refab_before = n_refab;
+    clocks(30000);
+    if (n_refab == refab_before) fail("no REFab with tREFI 34 slots");
+    if (max_entry_wait == 0) fail("no request served with tREFI 34 slots");
+    if (max_entry_wait > 8 * YIELD_CLOCKS)
+      fail($sformatf("a request waited %0d clocks with tREFI 34 slots", max_entry_wait));
+    for (int e = 0; e < 2 * QD; e++) begin
+      if (e_valid[e] && !e_sticky[e] && now - e_since[e] > 8 * YIELD_CLOCKS)
+        fail($sformatf("entry %0d of bank %0d waiting for %0d clocks", e, e_bank[e], now - e_since[e]));
+    end
+    if (!ref_debt_err) fail("ref_debt_err low in overrun");
+    $display("INFO overrun: longest wait %0d clocks", max_entry_wait);
+  endtask
+
+  // LOW THRESHOLDS
+  // A TEMP threshold below the hysteresis gives a fall-back level of zero, so the rate steps down
+  // only to the next rate up and stays there.
+  task automatic test_temp_low();
+    int two_x[4] = '{7, 0, 1, 1};
+    int four_x[4] = '{64, 3, 64, 5};
+    int hyst[4] = '{14, 2, 2, 9};
+    int temps[7] = '{19, 70, 55, 45, 0, 19, 2};
+    arrive_pct = 10;
+    wait_ready();
+    foreach (two_x[i]) begin
+      temp_2x_set = two_x[i];
+      temp_4x_set = four_x[i];
+      hyst_set = hyst[i];
+      foreach (temps[k]) begin
+        temp_set = temps[k];
+        clocks(pick(20, 600));
+      end
+    end
+    temp_2x_set = 85;
+    temp_4x_set = 95;
+    hyst_set = 2;
+    temp_set = 40;
+    clocks(2000);
+    if (n_rate_changes < 10) fail($sformatf("only %0d rate changes", n_rate_changes));
+  endtask
+
   // RANDOM
   task automatic test_random(int length);
     bit hot_phase = 0;
@@ -1676,9 +1859,6 @@ module tb_ref;
     void'($value$plusargs("trace_to=%d", trace_to));
     rng_state = 32'h9e37_79b9 ^ (seed * 32'h0101_0101);
     defaults();
-    cfg_temp_2x = 8'd85;
-    cfg_temp_4x = 8'd95;
-    cfg_temp_hyst = 4'd2;
     cfg_t_xs = RSD_TIMER_W'(XS_SLOTS);
     debt_err_rise = -1;
     model_err_time = -1;
@@ -1696,6 +1876,9 @@ module tb_ref;
       "busy_pref": test_busy_pref();
       "rate_step": test_rate_step();
       "sr_race": test_sr_race();
+      "srx_restart": test_srx_restart();
+      "overrun": test_overrun();
+      "temp_low": test_temp_low();
       "random": test_random(120000);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
