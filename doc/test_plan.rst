@@ -32,7 +32,8 @@ Write drain and turnaround      mixed, random, case_model_o3
 Age cap                         random, update_phy, update_ctrl, refresh_forced_hit, case_age_cap_starve,
                                 case_urgent_partial, case_update_back_to_back, case_ctrl_update_forced,
                                 case_identical_data, case_same_group_below, case_age_group_partners,
-                                and the age checker
+                                case_age_urgent_hits, case_age_closed_hot, case_age_refresh_spacing,
+                                case_age_refresh_spacing_open, and the age checker
 Read/write mode and watermarks  case_mode_no_urgency, case_mode_watermark_full_reads,
                                 case_mode_write_drain, case_mode_row_order
 Forwarding and merging          raw_order, o2, o3, case_model_o2, case_model_two_copies, case_model_o3
@@ -47,7 +48,7 @@ Initialization table            init_default, init_table, init_skew
 PHY and controller updates      update_phy, update_ctrl, case_update_back_to_back, age_random,
                                 case_sr_update_race, case_ctrl_update_forced, case_ctrl_hold,
                                 case_phy_in_ctrl, case_due_in_phy
-Registers and counters          registers, counters
+Registers and counters          registers, counters, case_tras_short
 Reset                           reset_mid, first_cycle, reset_first, reset_full, reset_sr, reset_states,
                                 case_reset_full, case_reset_mid_states
 =============================== ======================================================================
@@ -176,6 +177,29 @@ and 8,173 at depth 32) and from the same-group values (1,525 and 3,781 clocks), 
 misses to two banks per PC, two reads to a write, half of the reads to rows written eight rounds before, keep
 both queues full while the age checker measures every wait against the cap. The case adds the ``timing``
 operation, which writes a timing register and hands its slot count to the device models.
+
+Four cases hold the age cap to settings at which the registers give a bound. Their traffic is drawn from
+the case runner's own generator, seeded from the line's seed, so each line replays exactly. The runner's
+``service`` operation takes S as the age checker works it from the registers written so far, ``draw`` gives
+a symbol a value between two bounds, and ``hot_blocks`` and ``hot_request`` draw bursts of 1 to 16 beats
+that start in a set of hot 128-byte blocks, with a given share of reads, partial writes and narrow sizes.
+
+- case_age_urgent_hits sets the open policy and AGE_CAP 0 to 20 clocks above S. Reads of 128 bytes from 16
+  IDs keep one row of bank 0 hit, up to 24 in flight, while lone 32-byte writes, partial and whole in turn,
+  go to other rows of that bank every 200 to 900 clocks. The 16-bank line runs a seed whose first failing
+  write on the present design is a partial one.
+- case_age_closed_hot keeps every register at its reset value except the closed policy, holds the sensor
+  between 96 and 115 C, and draws reads and writes on 6 to 14 hot blocks from 56 IDs (35% of writes
+  partial, 27% of bursts narrow) with BREADY high half the time and PHY updates of up to 300 clocks every
+  200 to 3,000 clocks.
+- case_age_refresh_spacing programs tRREFD to 194 slots under the closed policy with AGE_CAP 16,383 and
+  IDLE_CLOSE 0 to 8, and case_age_refresh_spacing_open programs tRREFD to 200 slots under the open policy at
+  the default cap. Reads and writes on a few rows of every bank keep the row slot busy. Both accept either
+  value of ERROR.AGE_BOUND, which the age checker compares with its own S.
+
+case_tras_short programs tRAS to 0, 1 and 2 slots under each row policy in turn and sends about 200 reads of
+32 bytes, then reads mixed with writes, to two rows of each of two banks, at most 40 outstanding. Every
+request must be answered, and a request left without an answer ends the run at the line's watchdog.
 
 Checkers and monitors in every top-level run
 --------------------------------------------

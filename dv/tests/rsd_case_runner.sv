@@ -421,6 +421,10 @@ module rsd_case_runner #(
       "wait_columns": return args == 4;
       "ar", "expect_columns": return args == 5;
       "addr", "aw": return args == 7;
+      "draw": return args == 3;
+      "service", "bready_pct", "rready_pct", "throttle_requests": return args == 1;
+      "hot_blocks": return args == 3;
+      "hot_request": return args == 4;
       default: return -1;
     endcase
   endfunction
@@ -657,7 +661,7 @@ module rsd_case_runner #(
     end
     for (int i = 1; i < words.size(); i++) begin
       bit plain = 0;
-      if ((op == "let" || op == "addr") && i == 1) plain = 1;
+      if ((op == "let" || op == "addr" || op == "draw" || op == "service") && i == 1) plain = 1;
       if (op == "aw" && i == 6) plain = 1;
       if ((op == "within" && i == 2) || (op == "wait_columns" && i == 2)) plain = 1;
       if ((op == "wait_signal" && i == 1) || (op == "wait_row" && i == 2)) plain = 1;
@@ -683,7 +687,8 @@ module rsd_case_runner #(
       fail("case", $sformatf("%s.case line %0d: unknown row command '%s'", case_name, line_number[n], words[2]));
       return 0;
     end
-    if ((op == "let" || op == "addr") && (words[1].getc(0) >= "0" && words[1].getc(0) <= "9")) begin
+    if ((op == "let" || op == "addr" || op == "draw" || op == "service") &&
+        (words[1].getc(0) >= "0" && words[1].getc(0) <= "9")) begin
       fail("case", $sformatf("%s.case line %0d: bad symbol name '%s'", case_name, line_number[n], words[1]));
       return 0;
     end
@@ -1096,6 +1101,8 @@ module rsd_case_runner #(
         end
       end
       "check_errors": check_errors((words.size() > 1) ? 32'(value_of(words[1], index)) : 32'h0);
+      "draw", "service", "bready_pct", "rready_pct", "throttle_requests", "hot_blocks", "hot_request":
+      traffic_op(words, index);
       // Timing register n in slots, which the device models then check at that count
       "timing": begin
         a = value_of(words[1], index);
@@ -1202,6 +1209,117 @@ module rsd_case_runner #(
         case_error({"operation '", op, "' cannot run here"});
         aborted = 1;
       end
+    endcase
+  endtask
+
+  // DRAWN TRAFFIC
+  // Values drawn from the case's own generator, seeded from +SEED, so a case
+  // line replays exactly whatever the other processes draw.
+  import "DPI-C" function longint rsd_age_service_time();
+
+  localparam int INCR_BURST = 1;
+
+  longint unsigned draw_state = 0;
+  logic [31:0] hot_block[$];  // 128-byte blocks of hot_request
+
+  function automatic longint draw_between(input longint low, input longint high);
+    if (draw_state == 0) begin
+      int seed = 1;
+      void'($value$plusargs("SEED=%d", seed));
+      draw_state = 64'h9e37_79b9_7f4a_7c15 ^ (64'(seed) * 64'hbf58_476d_1ce4_e5b9);
+      if (draw_state == 0) draw_state = 1;
+    end
+    draw_state ^= draw_state << 13;
+    draw_state ^= draw_state >> 7;
+    draw_state ^= draw_state << 17;
+    if (high <= low) return low;
+    return low + longint'(draw_state % 64'(high - low + 1));
+  endfunction
+
+  // One burst of 1 to 16 beats from a hot block, INCR and inside its 4 KB page. A partial write keeps each
+  // byte lane with an even chance, and a narrow burst has a size below the bus width.
+  task automatic hot_burst(input int ids, input int read_pct, input int partial_pct, input int narrow_pct);
+    logic [1023:0] data[$];
+    logic [127:0] strb[$];
+    logic [31:0] address;
+    int pick, id, len, size, room;
+    bit partial;
+    longint offset, seed;
+    pick = int'(draw_between(0, hot_block.size() - 1));
+    address = hot_block[pick];
+    id = int'(draw_between(0, ids - 1));
+    size = 7;
+    if (draw_between(0, 99) < narrow_pct) size = int'(draw_between(0, 6));
+    offset = draw_between(0, 127);
+    address += 32'(offset) & ~((32'd1 << size) - 1);
+    len = int'(draw_between(0, 15));
+    room = (4096 - int'(address[11:0])) >> size;
+    if (len > room - 1) len = room - 1;
+    if (draw_between(0, 99) < read_pct) begin
+      limits_pushed.push_back(read_limit);
+      tb_top.u_axi.read(8'(id), address, len, size, INCR_BURST);
+      return;
+    end
+    partial = draw_between(0, 99) < partial_pct;
+    seed = draw_between(1, 64'h7fff_ffff);
+    for (int k = 0; k <= len; k++) begin
+      logic [1023:0] beat;
+      logic [127:0] lanes;
+      for (int word = 0; word < 32; word++) beat[word*32+:32] = payload_word(seed, k, word);
+      lanes = tb_top.u_axi.lane_mask(address, len, size, INCR_BURST, k);
+      if (partial)
+        for (int lane = 0; lane < 128; lane++) begin
+          longint keep = draw_between(0, 1);
+          if (keep == 0) lanes[lane] = 1'b0;
+        end
+      data.push_back(beat);
+      strb.push_back(lanes);
+    end
+    tb_top.u_axi.write(8'(id), address, len, size, INCR_BURST, data, strb);
+  endtask
+
+  task automatic traffic_op(input string words[$], input longint index);
+    string op = words[0];
+    longint a, b, c;
+    case (op)
+      "draw": begin
+        a = value_of(words[2], index);
+        b = value_of(words[3], index);
+        symbols[words[1]] = draw_between(a, b);
+      end
+      // S as the age checker works it from the registers written so far, with the specification's formula
+      "service": symbols[words[1]] = rsd_age_service_time();
+      "bready_pct": tb_top.u_axi.b_ready_pct = int'(value_of(words[1], index));
+      "rready_pct": tb_top.u_axi.r_ready_pct = int'(value_of(words[1], index));
+      "throttle_requests": begin
+        a = value_of(words[1], index);
+        while (tb_top.u_axi.pending() + rsd_model_reads_outstanding() + rsd_model_writes_outstanding() >= a)
+          @(posedge tb_top.clk);
+      end
+      "hot_blocks": begin
+        a = value_of(words[1], index);
+        b = value_of(words[2], index);
+        c = value_of(words[3], index);
+        hot_block.delete();
+        while (hot_block.size() < a) begin
+          longint offset = draw_between(0, c - 1);
+          logic [31:0] block = 32'(b + (offset & ~longint'(127)));
+          bit seen = 0;
+          foreach (hot_block[k]) if (hot_block[k] == block) seen = 1;
+          if (!seen) hot_block.push_back(block);
+        end
+      end
+      "hot_request": begin
+        if (hot_block.size() == 0) begin
+          case_error("hot_request before hot_blocks");
+          aborted = 1;
+          return;
+        end
+        while (group_busy) @(posedge tb_top.clk);
+        hot_burst(int'(value_of(words[1], index)), int'(value_of(words[2], index)), int'(value_of(words[3], index)),
+                  int'(value_of(words[4], index)));
+      end
+      default: ;
     endcase
   endtask
 
