@@ -186,8 +186,7 @@ that start in a set of hot 128-byte blocks, with a given share of reads, partial
 
 - case_age_urgent_hits sets the open policy and AGE_CAP 0 to 20 clocks above S. Reads of 128 bytes from 16
   IDs keep one row of bank 0 hit, up to 24 in flight, while lone 32-byte writes, partial and whole in turn,
-  go to other rows of that bank every 200 to 900 clocks. The 16-bank line runs a seed whose first failing
-  write on the present design is a partial one.
+  each to a row of its own, go to that bank every 200 to 900 clocks.
 - case_age_closed_hot keeps every register at its reset value except the closed policy, holds the sensor
   between 96 and 115 C, and draws reads and writes on 6 to 14 hot blocks from 56 IDs (35% of writes
   partial, 27% of bursts narrow) with BREADY high half the time and PHY updates of up to 300 clocks every
