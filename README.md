@@ -56,7 +56,11 @@ make lint && make elab && make test && make coverage && make formal && make muta
 ```
 
 .ci/run starts make elab in the background beside lint, and the testbench builds start once both have ended.
-It prints the wall-clock and CPU time of every step.
+make formal then runs in one job slot of its own beside make test, make coverage and make mutants-ci, so the
+proofs take up whatever the builds and tests leave idle. Every Verilator build compiles through ccache, with
+the cache under build/ccache, so the runtime objects are compiled once and a mutant's model reuses the
+objects of make test's model that its fault does not touch. .ci/run prints the wall-clock and CPU time of
+every step.
 
 | target | what it does |
 | --- | --- |
