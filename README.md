@@ -281,3 +281,10 @@ Tests marked known in the test lists run in every CI run, and their failure does
   testbench models and the unit benches about 6,000, twice what the models took when the run was last
   measured on two cores (67.2 minutes, commit a068d70). A run held to two cores on the same commit was
   stopped unfinished, after 12 minutes of lint and elaboration and about 40 minutes of model builds.
+  Since then every Verilator build compiles through ccache, the proofs run beside make test and mutants-ci,
+  and m019 and m023 run against the rsd_sched bench (26 CPU seconds a build) instead of the top-level model.
+  Single builds timed with /usr/bin/time on the shared machine, at loads of 1 to 20 on 8 cores, took 130
+  CPU seconds and 6.1 GB for the rsd_rq elaboration at 48 banks and depth 32, 596 CPU seconds for the model
+  at 48 banks and depth 32 (82 of them in Verilator) and 314 for the model at 16 banks and depth 8. Checker
+  code leads about 90 of the 514 compile seconds of the full-size model, and the RTL of rsd_sched_state,
+  rsd_axi and rsd_rq_hazard most of the rest. A whole run on two cores has not been timed since.
