@@ -6,7 +6,7 @@ mode cover
 depth 10
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -D COVER -I include --top axi_rob_harness -G QUEUE_DEPTH=4 -G AXI_ID_W=1 rsd_axi_rob.v rsd_axi_formal_props.sv axi_rob_harness.sv

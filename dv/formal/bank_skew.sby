@@ -4,7 +4,7 @@ mode prove
 depth 8
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -I include --top bank_legal_harness -G NUM_BANKS=16 -G AGE_W=4 -G SMALL_TIMING=2 rsd_bank_timer.v rsd_bank_entry.v rsd_bank.v rsd_bank_formal_props.sv bank_legal_harness.sv
