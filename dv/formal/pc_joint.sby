@@ -7,7 +7,7 @@ mode prove
 depth 4
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -I include --top pc_joint_harness -G NUM_BANKS=4 -G QUEUE_DEPTH=4 -G ROW_W=1 -G AGE_W=4 rsd_sched_many.v rsd_sched_count.v rsd_sched_select.v rsd_sched_oldest.v rsd_sched_state.v rsd_sched_pick.v rsd_sched_row.v rsd_sched_group.v rsd_sched_col.v rsd_sched.v rsd_rq_alloc.v rsd_rq_age.v rsd_rq_hit.v rsd_rq_wrent.v rsd_rq_rdent.v rsd_rq_hazard.v rsd_rq_fwd.v rsd_rq_ret.v rsd_ram_1r1w.v rsd_rq_buf.v rsd_rq.v rsd_bank_timer.v rsd_bank_entry.v rsd_bank.v rsd_bank_formal_props.sv rsd_sched_formal_props.sv rsd_sched_order_props.sv rsd_rq_bank_props.sv pc_joint_harness.sv
