@@ -287,4 +287,7 @@ Tests marked known in the test lists run in every CI run, and their failure does
   CPU seconds and 6.1 GB for the rsd_rq elaboration at 48 banks and depth 32, 596 CPU seconds for the model
   at 48 banks and depth 32 (82 of them in Verilator) and 314 for the model at 16 banks and depth 8. Checker
   code leads about 90 of the 514 compile seconds of the full-size model, and the RTL of rsd_sched_state,
-  rsd_axi and rsd_rq_hazard most of the rest. A whole run on two cores has not been timed since.
+  rsd_axi and rsd_rq_hazard most of the rest. The 16_8 model took 379 CPU seconds through an empty cache and
+  52 (Verilator's own run, with every object a cache hit) when built again in a second clone. Six proofs
+  now use bitwuzla, and the 22 jobs took 403 CPU seconds against 626 with the former engines, at a load of
+  about 20. A whole run on two cores has not been timed since.
