@@ -10,6 +10,7 @@ package rsd_dev_pkg;
   localparam longint NEVER = -64'sd1_000_000_000_000;  // far before time zero
   localparam integer DEBT_LIMIT = 8;
   localparam integer DEBT_RESET = 6;  // forced level, where the controller starts after reset
+  localparam integer DEBT_PULL_IN = -7;  // lowest debt a REFpb may leave
   localparam integer NO_KEY = -1;
 
   // TIMING REGISTERS
@@ -352,6 +353,12 @@ package rsd_dev_pkg;
       end
     endfunction
 
+    // A test that let refresh fall behind on purpose resets the block, and the device then owes what the
+    // controller assumes after a reset.
+    function automatic void restart_debt();
+      for (int b = 0; b < BANK_SLOTS; b++) debt[b] = DEBT_RESET;
+    endfunction
+
     function automatic int bank_debt(int bank);
       return debt[bank];
     endfunction
@@ -500,6 +507,10 @@ package rsd_dev_pkg;
           refpb_bank = bank;
           debt[bank]--;
           check_debt(bank);
+
+          // Only a REFab may take a bank to -8, so a REFpb below -7 is a pull-in too many.
+          if (refresh_check && debt[bank] < DEBT_PULL_IN && debt[bank] >= -DEBT_LIMIT)
+            flag("pull-in", $sformatf("%s pulled in to debt %0d", what, debt[bank]));
           count_refpb++;
         end
 

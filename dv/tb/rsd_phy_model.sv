@@ -40,9 +40,9 @@ module rsd_phy_model #(
   localparam integer REFAB_CLOCKS = RSD_TRFCAB_PS / RSD_CLOCK_PS;
   localparam integer REFPB_CLOCKS = 8;  // a PRE and a REFpb, four clocks each
   localparam integer REFPB_REPEAT_CLOCKS = RSD_TRFCPB_PS / RSD_CLOCK_PS;
-  // No ack after three REFab and two REFpb for every bank of a PC
-  localparam integer UPDATE_ACK_LIMIT =
-      RSD_UPDATE_ACK_MAX + 3 * REFAB_CLOCKS + 2 * REFPB_REPEAT_CLOCKS + NUM_BANKS * REFPB_CLOCKS;
+  // Worst case of the acknowledge bound table for the bank count, whatever refresh runs before the ack
+  localparam integer UPDATE_ACK_LIMIT = (NUM_BANKS <= 16) ? 516 : (NUM_BANKS <= 32) ? 608 : 800;
+  localparam integer DEBT_FORCED = 6;  // refresh debt of a forced bank
   localparam integer READY_CLOCKS = 2;  // phy_init_complete to READY without the register block
 
   // Set where the specification serves first a PHY request that rises in a controller quiesce, before
@@ -120,6 +120,11 @@ module rsd_phy_model #(
   int update_refabs[RSD_NUM_PC];  // REFab issued while the ack is awaited
   int update_refpbs[RSD_NUM_PC];  // REFpb issued while the ack is awaited
   int update_bank_refpbs[RSD_NUM_PC][int];  // the same per bank
+  int update_unforced[RSD_NUM_PC];  // REFpb below the forced level while the ack is awaited
+  int update_unforced_max;  // largest of those counts in one update
+  int update_owed_max;  // most banks of one PC owing refresh below the forced level at a request that met
+                        // a forced bank
+  int update_wait_max;  // longest ack wait
   logic prev_update_req;
   bit update_after_ctrl;  // the ack bound counts from the clock after ctrl_update_req drops
   int ctrl_update_count;
@@ -148,6 +153,10 @@ module rsd_phy_model #(
     update_wait = 0;
     update_refabs = '{default: 0};
     update_refpbs = '{default: 0};
+    update_unforced = '{default: 0};
+    update_unforced_max = 0;
+    update_owed_max = 0;
+    update_wait_max = 0;
     prev_update_req = 0;
     update_after_ctrl = 0;
     ctrl_update_count = 0;
@@ -344,10 +353,11 @@ module rsd_phy_model #(
   // The ack is due within the specification's 96 clocks, plus tRFCab for each REFab, eight clocks for
   // each REFpb and tRFCpb for each REFpb past the first of the bank with the most, taking the PC with
   // the larger sum. Every REFpb counts, forced or not, because an unforced one holds the refresh
-  // pipeline as long. The request and ack are sampled like every other port, so the clock of the
-  // request drop may still show the ack set, and the clock after it must not. A request that meets
-  // ctrl_update_req set before its ack restarts the count, with the refresh terms, in the clock after
-  // ctrl_update_req drops. That includes one raised in the controller quiesce unless QUIESCE_SERVES_PHY.
+  // pipeline as long. The ack is also due within UPDATE_ACK_LIMIT, however many REFpb went out. The
+  // request and ack are sampled like every other port, so the clock of the request drop may still show
+  // the ack set, and the clock after it must not. A request that meets ctrl_update_req set before its
+  // ack restarts both counts, with the refresh terms, in the clock after ctrl_update_req drops. That
+  // includes one raised in the controller quiesce unless QUIESCE_SERVES_PHY.
   function automatic int update_ack_bound();
     int refresh = 0;
     foreach (update_refabs[pc]) begin
@@ -365,12 +375,29 @@ module rsd_phy_model #(
   function automatic void clear_update_counts();
     update_refabs = '{default: 0};
     update_refpbs = '{default: 0};
+    update_unforced = '{default: 0};
     foreach (update_bank_refpbs[pc]) update_bank_refpbs[pc].delete();
   endfunction
 
+  // Debts of the device models when an update request rises, which tells a test whether owed banks met a
+  // forced one in the quiesce
+  function automatic void note_owed_banks();
+    for (int pc = 0; pc < RSD_NUM_PC; pc++) begin
+      int owed = 0;
+      int forced = 0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (refresh_debt(pc, bank) >= DEBT_FORCED) forced++;
+        else if (refresh_debt(pc, bank) >= 1) owed++;
+      end
+      if (forced > 0 && owed > update_owed_max) update_owed_max = owed;
+    end
+  endfunction
+
   function automatic void update_checks();
-    if (phy_update_req && !prev_update_req)
+    if (phy_update_req && !prev_update_req) begin
       update_after_ctrl = ctrl_update_req || !QUIESCE_SERVES_PHY;
+      note_owed_banks();
+    end
     if (phy_update_req) begin
       if (!update_acked && ctrl_update_req && update_after_ctrl) begin
         update_wait = 0;
@@ -381,6 +408,19 @@ module rsd_phy_model #(
           rsd_tb_pkg::fail(
               "phy", $sformatf(
               "phy_update_ack after %0d clocks, bound %0d", update_wait, update_ack_bound()));
+        if (update_wait > UPDATE_ACK_LIMIT)
+          rsd_tb_pkg::fail("phy", $sformatf(
+                           "phy_update_ack after %0d clocks, fixed bound %0d (REFab %0d/%0d, REFpb %0d/%0d)",
+                           update_wait,
+                           UPDATE_ACK_LIMIT,
+                           update_refabs[0],
+                           update_refabs[1],
+                           update_refpbs[0],
+                           update_refpbs[1]
+                           ));
+        if (update_wait > update_wait_max) update_wait_max = update_wait;
+        foreach (update_unforced[pc])
+        if (update_unforced[pc] > update_unforced_max) update_unforced_max = update_unforced[pc];
         if (writes_owed.size() != 0 || reads_owed.size() != 0)
           rsd_tb_pkg::fail("phy", "phy_update_ack while read or write data is owed");
       end else if (!update_acked) begin
@@ -397,10 +437,17 @@ module rsd_phy_model #(
             update_refpbs[pc]++;
             if (update_bank_refpbs[pc].exists(bank)) update_bank_refpbs[pc][bank]++;
             else update_bank_refpbs[pc][bank] = 1;
+            if (refresh_debt(pc, bank) < DEBT_FORCED) update_unforced[pc]++;
           end
         end
         if (update_wait == UPDATE_ACK_LIMIT + 1)
-          rsd_tb_pkg::fail("phy", $sformatf("no phy_update_ack within %0d clocks", UPDATE_ACK_LIMIT
+          rsd_tb_pkg::fail("phy", $sformatf(
+                           "no phy_update_ack within %0d clocks (REFab %0d/%0d, REFpb %0d/%0d)",
+                           UPDATE_ACK_LIMIT,
+                           update_refabs[0],
+                           update_refabs[1],
+                           update_refpbs[0],
+                           update_refpbs[1]
                            ));
       end else if (!phy_update_ack) begin
         rsd_tb_pkg::fail("phy", "phy_update_ack dropped while the request is held");
