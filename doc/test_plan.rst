@@ -37,16 +37,17 @@ Read/write mode and watermarks  case_mode_no_urgency, case_mode_watermark_full_r
                                 case_mode_write_drain, case_mode_row_order
 Forwarding and merging          raw_order, o2, o3, case_model_o2, case_model_two_copies, case_model_o3
 Read-merge-write                partial, case_model_o1, case_model_rmw_order, case_rmw_reserve_chain,
-                                case_partial_vs_read
+                                case_partial_vs_read, case_rmw_reserve_full
 Stale scheduler candidates      case_model_stale
 Refresh and temperature rate    refresh_hot, refresh_step, refresh_forced_hit, case_refresh_hit_stream,
-                                case_refresh_forced_pre, case_refresh_open_banks
+                                case_refresh_forced_pre, case_refresh_open_banks, case_debt_past_limit,
+                                case_temp_low_threshold
 Self-refresh                    self_refresh, sr_rules, sr_race, reset_sr, case_sr_entry_sweep,
-                                case_sr_update_race
+                                case_sr_update_race, case_sr_exit_interval
 Initialization table            init_default, init_table, init_skew
 PHY and controller updates      update_phy, update_ctrl, case_update_back_to_back, age_random,
                                 case_sr_update_race, case_ctrl_update_forced, case_ctrl_hold,
-                                case_phy_in_ctrl, case_due_in_phy
+                                case_phy_in_ctrl, case_due_in_phy, case_update_unforced
 Registers and counters          registers, counters
 Reset                           reset_mid, first_cycle, reset_first, reset_full, reset_sr, reset_states,
                                 case_reset_full, case_reset_mid_states
@@ -58,6 +59,7 @@ Control tests
 The tests of dv/tests/ctrl_tests.list take their expected values from the specification and the register
 header, never from the design. The device model behind each pseudo-channel checks every command against the
 timing set and keeps each bank's refresh debt from the commands it sees and the tick rule of the specification.
+Besides the debt limit it fails a REFpb that leaves a bank below -7, because only a REFab may take a bank to -8.
 A test that writes timing registers hands the values it wrote to the device models with the write that sets
 INIT_START, and the models then check each limit at its programmed slot count.
 
@@ -157,6 +159,27 @@ case_same_group_below programs tRRDS and WR to RD of the other group far above t
 reads ERROR.AGE_BOUND at caps on either side of S at both sizes, with S worked by hand in the case file and by
 the age checker, and then runs reads and writes to one bank, each chunk to its own row, at the 4x rate under a
 cap that gives a bound.
+
+Refresh settings. case_sr_exit_interval clears SR_REQ so that the SRX comes 60 to 190 clocks before the end of
+the 1x interval in which the entry began, on an idle block. The device model restarts its interval at the SRX,
+so a tick on the schedule from before the entry shows as a pull-in below -7 after tXS. case_debt_past_limit
+programs a tREFI of 100 slots, too short for 16 banks to keep up, turns the device models' debt check off, and
+clears DEBT_LIMIT every 400 clocks. The bit must read set at the end of every round in which a debt counted by
+the device models was outside -8 to +8 from 16 clocks after the clear to 16 clocks before the read, and the
+reads and writes issued meanwhile must be answered. case_temp_low_threshold programs TEMP thresholds below the
+hysteresis (7 and 64 with 14, and 0 or 1 and 64 with 2) at a sensor of 19 C. Both PCs must show 2x in six
+STATUS reads, and an idle bank pulled in to -7 must take one REFpb per 2x interval (780 clocks, within 2).
+
+case_rmw_reserve_full writes RMW_RESERVE at QUEUE_DEPTH and, after a reset, at 63 before INIT_START, and sends
+eight one-beat reads of 128 bytes and eight 4-byte writes. Every read must be answered with the model's data
+within 5,000 clocks.
+
+The PHY model checks each PHY update ack against the bound of the REFab and REFpb counts and also against the
+larger entry of the bank count's row in the specification's table of worst cases, whatever refresh ran before
+the ack. case_update_unforced raises a train of eighteen PHY updates at 96 C while read streams keep half the
+banks of each PC open under the open policy and the other half idle, so that requests meet forced banks and
+banks that owe refresh below the forced level, which can take unforced REFpbs in the quiesce. The case requires
+a request that met a forced bank and at least six such owed banks in one PC.
 
 case_identical_data sends whole and partial writes of one chunk with the same payload, each closed to merging by
 a read of the chunk, so the age checker must match several WRs with identical data to their chunks.

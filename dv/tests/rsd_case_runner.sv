@@ -421,6 +421,10 @@ module rsd_case_runner #(
       "wait_columns": return args == 4;
       "ar", "expect_columns": return args == 5;
       "addr", "aw": return args == 7;
+      "sensor", "debt_limit_rounds", "device_timing": return args == 2;
+      "expect_refresh_spacing": return args == 4;
+      "forget_debt": return args == 0;
+      "expect_owed_at_update": return args == 1;
       default: return -1;
     endcase
   endfunction
@@ -1198,10 +1202,147 @@ module rsd_case_runner #(
         if (rsd_model_checked_bytes() < a)
           case_error($sformatf("only %0d read bytes checked, expected at least %0d", rsd_model_checked_bytes(), a));
       end
+      "sensor", "expect_refresh_spacing", "debt_limit_rounds", "forget_debt", "device_timing",
+          "expect_owed_at_update":
+      refresh_op(words, index);
       default: begin
         case_error({"operation '", op, "' cannot run here"});
         aborted = 1;
       end
+    endcase
+  endtask
+
+  // REFRESH SPACING AND DEBT LIMIT
+  // The clock of each bank's last REFpb and the gap to the one before, and while a debt round runs the
+  // first clock from the round's window on in which a debt of the device models is outside -8 to +8.
+  localparam int DEBT_LIMIT = 8;
+  localparam int DEBT_SETTLE = 16;  // clocks kept clear at either end of a round's window
+  localparam logic [31:0] ERROR_DEBT_LIMIT = 32'h2;
+
+  longint refpb_clock[NUM_PC][64];
+  longint refpb_gap[NUM_PC][64];
+  longint unsigned refpb_seen[NUM_PC][64];
+  bit debt_watch = 1'b0;
+  longint debt_window = 0;  // first clock of the round's window
+  longint debt_out_first = -1;
+  int debt_out_worst = 0;
+
+  always @(posedge tb_top.clk) begin
+    if (tb_top.rst_n) begin
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        if (tb_top.phy_row_valid[pc] && int'(tb_top.phy_row_cmd[pc*3+:3]) == CMD_REFPB) begin
+          automatic int bank = int'({tb_top.phy_row_sid[pc*2+:2], tb_top.phy_row_bg[pc*2+:2], tb_top.phy_row_ba[pc*2+:2]});
+          if (refpb_seen[pc][bank] > 0) refpb_gap[pc][bank] = longint'(cycle) - refpb_clock[pc][bank];
+          refpb_clock[pc][bank] = longint'(cycle);
+          refpb_seen[pc][bank]++;
+        end
+      end
+      if (debt_watch && longint'(cycle) >= debt_window) begin
+        for (int pc = 0; pc < NUM_PC; pc++) begin
+          for (int bank = 0; bank < NUM_BANKS; bank++) begin
+            automatic int debt = tb_top.u_phy.refresh_debt(pc, bank);
+            if (debt > DEBT_LIMIT || debt < -DEBT_LIMIT) begin
+              if (debt_out_first < 0) debt_out_first = longint'(cycle);
+              if (debt > debt_out_worst || -debt > debt_out_worst) debt_out_worst = (debt < 0) ? -debt : debt;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Clears DEBT_LIMIT, waits a period and reads ERROR, once per round. A debt of the device models outside
+  // -8 to +8 in the round's window must leave the bit set.
+  task automatic debt_limit_rounds(input int rounds, input int period);
+    logic [31:0] data;
+    int out_rounds = 0;
+    for (int round = 0; round < rounds && !aborted; round++) begin
+      apb_write(REG_ERROR, ERROR_DEBT_LIMIT, 0);
+      debt_window = longint'(cycle) + DEBT_SETTLE;
+      debt_out_first = -1;
+      debt_out_worst = 0;
+      debt_watch = 1'b1;
+      clocks(period);
+      apb_read(REG_ERROR, data);
+      debt_watch = 1'b0;
+      if (debt_out_first >= 0 && debt_out_first <= longint'(cycle) - DEBT_SETTLE) begin
+        out_rounds++;
+        if ((data & ERROR_DEBT_LIMIT) == 0)
+          case_error($sformatf("DEBT_LIMIT reads clear at clock %0d, a debt reached %0d from clock %0d on",
+                               cycle, debt_out_worst, debt_out_first));
+      end
+    end
+    if (out_rounds == 0) case_error("no debt left -8 to +8 in any round");
+    else note("case", $sformatf("%s %0d of %0d rounds had a debt outside -8 to +8", where(), out_rounds, rounds));
+  endtask
+
+  task automatic refresh_op(input string words[$], input longint index);
+    string op = words[0];
+    longint a, b, c, d;
+    case (op)
+      // Sensor value and the rate that the specification gives for it under the programmed TEMP
+      "sensor": begin
+        a = value_of(words[1], index);
+        b = value_of(words[2], index);
+        tb_top.temperature = 8'(a);
+        if (int'(b) != rate) tb_top.u_phy.set_refresh_rate(int'(b));
+        rate = int'(b);
+      end
+      // The next count REFpbs to the bank of an address each follow the one before by the given clocks
+      "expect_refresh_spacing": begin
+        int pc, bank, row, col;
+        longint unsigned first;
+        longint waited = 0;
+        a = value_of(words[1], index);
+        b = value_of(words[2], index);
+        c = value_of(words[3], index);
+        d = value_of(words[4], index);
+        decode(32'(a), pc, bank, row, col);
+        first = refpb_seen[pc][bank];
+        while (refpb_seen[pc][bank] < first + longint'(d) + 1 && waited < (d + 2) * b + 1000) begin
+          longint unsigned seen = refpb_seen[pc][bank];
+          @(posedge tb_top.clk);
+          #1;
+          waited++;
+          if (refpb_seen[pc][bank] != seen && refpb_seen[pc][bank] > first + 1) begin
+            if (refpb_gap[pc][bank] < b - c || refpb_gap[pc][bank] > b + c)
+              case_error($sformatf("PC%0d bank %0d REFpb %0d clocks after the one before, expected %0d to %0d", pc,
+                                   bank, refpb_gap[pc][bank], b - c, b + c));
+            else note("case", $sformatf("%s PC%0d bank %0d REFpb %0d clocks after the one before", where(), pc, bank,
+                                        refpb_gap[pc][bank]));
+          end
+        end
+        if (refpb_seen[pc][bank] < first + longint'(d) + 1)
+          case_error($sformatf("PC%0d bank %0d took %0d REFpb in %0d clocks, expected %0d", pc, bank,
+                               refpb_seen[pc][bank] - first, waited, d + 1));
+      end
+      "debt_limit_rounds": debt_limit_rounds(int'(value_of(words[1], index)), int'(value_of(words[2], index)));
+      // After a reset that follows a run with refresh behind on purpose
+      "forget_debt": begin
+        tb_top.u_phy.g_pc[0].u_dev.device.restart_debt();
+        tb_top.u_phy.g_pc[1].u_dev.device.restart_debt();
+      end
+      // Timing register n in slots, handed to the device models alone. The device models tick from
+      // phy_init_complete on, so a short tREFI written before INIT_START is handed over at READY.
+      "device_timing": begin
+        a = value_of(words[1], index);
+        b = value_of(words[2], index);
+        tb_top.u_phy.g_pc[0].u_dev.device.set_timing(int'(a), int'(b));
+        tb_top.u_phy.g_pc[1].u_dev.device.set_timing(int'(a), int'(b));
+      end
+      // Some PHY update request met a forced bank and at least this many owed banks below the forced level
+      // in one PC
+      "expect_owed_at_update": begin
+        a = value_of(words[1], index);
+        if (tb_top.u_phy.update_owed_max < a)
+          case_error($sformatf("at most %0d owed banks of one PC met a forced bank at a PHY update request, expected at least %0d",
+                               tb_top.u_phy.update_owed_max, a));
+        else
+          note("case", $sformatf("%s up to %0d owed banks met a forced bank at a PHY update request, %0d unforced REFpb of one PC before an ack, longest ack %0d clocks",
+                                 where(), tb_top.u_phy.update_owed_max, tb_top.u_phy.update_unforced_max,
+                                 tb_top.u_phy.update_wait_max));
+      end
+      default: case_error({"operation '", op, "' cannot run here"});
     endcase
   endtask
 
