@@ -160,7 +160,7 @@ reads ERROR.AGE_BOUND at caps on either side of S at both sizes, with S worked b
 the age checker, and then runs reads and writes to one bank, each chunk to its own row, at the 4x rate under a
 cap that gives a bound.
 
-Refresh settings. case_sr_exit_interval clears SR_REQ so that the SRX comes 60 to 190 clocks before the end of
+Refresh settings. case_sr_exit_interval clears SR_REQ so that the SRX comes 67 to 187 clocks before the end of
 the 1x interval in which the entry began, on an idle block. The device model restarts its interval at the SRX,
 so a tick on the schedule from before the entry shows as a pull-in below -7 after tXS. case_debt_past_limit
 programs a tREFI of 100 slots, too short for 16 banks to keep up, turns the device models' debt check off, and
