@@ -509,8 +509,12 @@ rsd_dev_model #(
     illegal("three ticks at the 2x rate", "refresh debt");
 
     start(0);
+    for (int i = 0; i < 13; i++) row(i * RSD_TRFCPB_PS, RSD_CMD_REFPB, 0, 0, 0);
+    legal("thirteen REFpb pull one bank in to -7");
+
+    start(1);
     for (int i = 0; i < 14; i++) row(i * RSD_TRFCPB_PS, RSD_CMD_REFPB, 0, 0, 0);
-    legal("fourteen REFpb pull one bank in to -8");
+    illegal("fourteen REFpb pull one bank in to -8", "pull-in");
 
     start(1);
     for (int i = 0; i < 15; i++) row(i * RSD_TRFCPB_PS, RSD_CMD_REFPB, 0, 0, 0);

@@ -176,6 +176,16 @@ module tb_phymodel;
            "%0d errors", rsd_tb_pkg::error_count - errors_before));
   endfunction
 
+  // One REFpb to each of the 48 banks of PC1, four clocks apart, and then a second round
+  task automatic refresh_every_bank_twice();
+    for (int round = 0; round < 2; round++) begin
+      for (int bank = 0; bank < 48; bank++) begin
+        row(1, RSD_CMD_REFPB, bank / 16, (bank / 4) % 4, bank % 4);
+        next_clock(4);
+      end
+    end
+  endtask
+
   // Opens a fresh bank pair on PC0 far from anything earlier, and returns when tRCD has passed.
   int next_row = 100;
   task automatic open_pair(int bg_a, int bg_b);
@@ -459,6 +469,38 @@ module tb_phymodel;
       end
     join
     expect_clean("update ack after two REFpb of one bank within the bound with tRFCpb", errors_before);
+    next_clock(RSD_TRFCPB_PS / RSD_CLOCK_PS + 1);
+
+    // Two REFpb to every bank give a count bound of 928 clocks, above the 800 of the table for 48
+    // banks, so an ack between the two fails on the fixed bound alone.
+    errors_before = rsd_tb_pkg::error_count;
+    fork
+      u_phy.phy_update(10);
+      begin
+        while (!phy_update_req) @(posedge clk);
+        refresh_every_bank_twice();
+        next_clock(800 - 2 * 48 * 4 - 20);
+        phy_update_ack <= 1;
+        while (phy_update_req) @(posedge clk);
+        phy_update_ack <= 0;
+      end
+    join
+    expect_clean("update ack after 96 REFpb within the fixed bound", errors_before);
+    next_clock(RSD_TRFCPB_PS / RSD_CLOCK_PS + 1);
+
+    expect_errors_begin();
+    fork
+      u_phy.phy_update(10);
+      begin
+        while (!phy_update_req) @(posedge clk);
+        refresh_every_bank_twice();
+        next_clock(800 - 2 * 48 * 4 + 10);
+        phy_update_ack <= 1;
+        while (phy_update_req) @(posedge clk);
+        phy_update_ack <= 0;
+      end
+    join
+    expect_errors_end("update ack after 96 REFpb past the fixed bound");
     next_clock(RSD_TRFCPB_PS / RSD_CLOCK_PS + 1);
 
     u_phy.refresh_start();
