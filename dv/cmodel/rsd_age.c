@@ -24,6 +24,7 @@
 #define TICKS_MAX 32       // largest tick count that may close the sum of S
 #define PRECHARGE_MIN 6    // slots after a bank closes
 #define COLUMN_GAP_MIN 2   // slots between columns of one bank, which never share a clock
+#define ROW_PIPELINE 3     // clocks before the scheduler sees an urgent ACT wait
 #define SERVICE_READY 40   // clocks from the last timing write to a valid S
 #define BOUND_SLACK 4      // clocks ERROR.AGE_BOUND may lag its setting
 #define WR_DATA_DELAY 2
@@ -263,6 +264,8 @@ static struct {
   char text[512];
   char bound_note[256];  // latest change of the bound decision from INIT_START on, until read
 } a;
+
+static void service_self_check(void);
 
 static void report(const char *format, ...) {
   char buffer[512];
@@ -671,6 +674,7 @@ void rsd_age_init(int num_banks, int queue_depth, int row_bits) {
   a.row_bits = row_bits;
   a.free_rd = NONE;
   rsd_age_reset();
+  service_self_check();
 }
 
 // Every request in flight is lost with the block, and the registers return to their reset values.
@@ -758,33 +762,89 @@ void rsd_age_apb_write(int offset, int data, int strb) {
 // AGE BOUND
 // S and G follow the age cap section term by term, in clocks, from the slot counts of the timing registers.
 // A same-group limit counts at least as its other-group partner, and tCCDL at least as one clock.
+typedef struct {
+  int64_t precharge;    // P
+  int64_t closed_act;   // Q
+  int64_t open_read;    // O_R
+  int64_t open_write;   // O_W
+  int64_t cycle_read;   // C_R
+  int64_t cycle_write;  // C_W
+  int64_t turnaround;   // U
+  int64_t rows;         // R
+  int64_t bank_free;    // H
+  int64_t per_tick;     // F
+  int64_t once;         // A
+  int64_t interval;     // I
+  int64_t ticks;        // n, or -1 when no count closes the sum
+  int64_t service;      // S, or -1
+  int64_t window;       // G
+} service_terms_t;
+
 static int64_t max2(int64_t x, int64_t y) { return x > y ? x : y; }
 static int64_t slots(int64_t x) { return (x + 1) / 2; }
 
-static void service_work(void) {
-  const uint32_t *t = a.timing;
-  int64_t ccd3 = 3 * max2(t[RSD_TIMING_CCDL], COLUMN_GAP_MIN);
-  int64_t precharge = slots(max2(t[RSD_TIMING_RP], PRECHARGE_MIN));
-  int64_t open_read = slots(max2(t[RSD_TIMING_RAS], t[RSD_TIMING_RCD] + ccd3 + t[RSD_TIMING_RTP]));
-  int64_t open_write = slots(max2(t[RSD_TIMING_RAS], t[RSD_TIMING_RCD] + ccd3 + t[RSD_TIMING_WR2PRE]));
+static service_terms_t service_terms(const uint32_t *t, int depth) {
+  service_terms_t s;
+  int64_t columns = 3 * max2(t[RSD_TIMING_CCDL], COLUMN_GAP_MIN);
   int64_t act_gap = max2(t[RSD_TIMING_RRDL], t[RSD_TIMING_RRDS]);
   int64_t spacing = max2(slots(t[RSD_TIMING_RC]), max2(slots(act_gap), slots(t[RSD_TIMING_FAW])));
-  int64_t cycle_read = max2(spacing, open_read + precharge);
-  int64_t cycle_write = max2(spacing, open_write + precharge);
   int64_t wr2rd = max2(t[RSD_TIMING_WR2RDL], t[RSD_TIMING_WR2RDS]);
-  int64_t turnaround = slots(max2(wr2rd, t[RSD_TIMING_RD2WR]));
-  int64_t rows = (int64_t)a.depth * max2(cycle_read + cycle_write + 2 * turnaround, 2 * WINDOW);
-  int64_t bank_free = max2(slots(t[RSD_TIMING_RC]), max2(open_read, open_write) + precharge);
-  int64_t forced = bank_free + slots(t[RSD_TIMING_RFCPB]) + WINDOW;
-  int64_t once = bank_free + slots(t[RSD_TIMING_RFCAB]) + WINDOW + slots(t[RSD_TIMING_RREFD]) +
-                 slots(t[RSD_TIMING_RFCAB]) + 1 + 2 * UPDATE_QUIESCE;
-  int64_t interval = t[RSD_TIMING_REFI] >> 3;
-  a.window_chunk = max2(slots(max2(t[RSD_TIMING_RAS], max2(t[RSD_TIMING_RTP], t[RSD_TIMING_WR2PRE]))) + precharge,
-                        slots(t[RSD_TIMING_RC])) +
-                   slots(t[RSD_TIMING_RCD] + ccd3);
-  a.service_time = -1;
-  for (int64_t n = 1; n <= TICKS_MAX && a.service_time < 0; n++)
-    if (rows + once + n * forced < n * interval) a.service_time = rows + once + n * forced;
+  int64_t refresh_pb = slots(t[RSD_TIMING_RREFD]) + slots(t[RSD_TIMING_RFCPB]);
+
+  s.precharge = slots(max2(t[RSD_TIMING_RP], PRECHARGE_MIN));
+  s.closed_act = max2(s.precharge, slots(t[RSD_TIMING_RREFD]) + ROW_PIPELINE);
+  s.open_read = slots(max2(t[RSD_TIMING_RAS], t[RSD_TIMING_RCD] + columns + t[RSD_TIMING_RTP]));
+  s.open_write = slots(max2(t[RSD_TIMING_RAS], t[RSD_TIMING_RCD] + columns + t[RSD_TIMING_WR2PRE]));
+  s.cycle_read = max2(spacing, s.open_read + s.closed_act);
+  s.cycle_write = max2(spacing, s.open_write + s.closed_act);
+  s.turnaround = slots(max2(wr2rd, t[RSD_TIMING_RD2WR]));
+  s.rows = (int64_t)depth * max2(s.cycle_read + s.cycle_write + 2 * s.turnaround, 2 * WINDOW);
+  s.bank_free = max2(slots(t[RSD_TIMING_RC]), max2(s.open_read, s.open_write) + s.precharge);
+  s.per_tick = s.bank_free + max2(refresh_pb, slots(t[RSD_TIMING_RFCAB])) + WINDOW;
+  s.once = slots(t[RSD_TIMING_RFCAB]) + 1 + 2 * UPDATE_QUIESCE;
+  s.interval = t[RSD_TIMING_REFI] >> 3;
+  s.window = max2(slots(max2(t[RSD_TIMING_RAS], max2(t[RSD_TIMING_RTP], t[RSD_TIMING_WR2PRE]))) + s.closed_act,
+                  slots(t[RSD_TIMING_RC])) +
+             slots(t[RSD_TIMING_RCD] + columns);
+
+  s.ticks = -1;
+  s.service = -1;
+  for (int64_t n = 1; n <= TICKS_MAX; n++) {
+    if (s.rows + s.once + n * s.per_tick < n * s.interval) {
+      s.ticks = n;
+      s.service = s.rows + s.once + n * s.per_tick;
+      break;
+    }
+  }
+  return s;
+}
+
+// Worked example of the age cap section at the reset registers. A drift fails the first clock of every run.
+static void service_self_check(void) {
+  static const struct {
+    int depth;
+    service_terms_t terms;
+  } worked[2] = {
+      {32, {6, 7, 13, 18, 20, 25, 6, 2048, 24, 196, 333, 390, 13, 4929, 29}},
+      {8, {6, 7, 13, 18, 20, 25, 6, 512, 24, 196, 333, 390, 5, 1825, 29}},
+  };
+  static const char *names[] = {"P", "Q", "O_R", "O_W", "C_R", "C_W", "U", "R",
+                                "H", "F", "A", "I", "n", "S", "G"};
+  for (int k = 0; k < 2; k++) {
+    service_terms_t s = service_terms(timing_reset, worked[k].depth);
+    const int64_t *got = &s.precharge;
+    const int64_t *want = &worked[k].terms.precharge;
+    for (size_t term = 0; term < sizeof(names) / sizeof(names[0]); term++)
+      if (got[term] != want[term])
+        report("S at the reset registers, depth %d: %s is %lld, the specification's example gives %lld",
+               worked[k].depth, names[term], (long long)got[term], (long long)want[term]);
+  }
+}
+
+static void service_work(void) {
+  service_terms_t s = service_terms(a.timing, a.depth);
+  a.service_time = s.service;
+  a.window_chunk = s.window;
   a.service_stale = 0;
 }
 
