@@ -9,10 +9,12 @@ module rsd_sched_checker #(
     input logic [$clog2(QUEUE_DEPTH):0] cfg_wr_high,
     input logic [$clog2(QUEUE_DEPTH):0] cfg_wr_low,
     input logic [QUEUE_DEPTH*4-1:0] rq_rd_issue,
+    input logic [QUEUE_DEPTH*4-1:0] rq_rd_pend,
     input logic [QUEUE_DEPTH*6-1:0] rq_rd_bank,
     input logic [QUEUE_DEPTH*ROW_W-1:0] rq_rd_row,
     input logic [QUEUE_DEPTH*3-1:0] rq_rd_chunk,
     input logic [QUEUE_DEPTH*4-1:0] rq_wr_issue,
+    input logic [QUEUE_DEPTH*4-1:0] rq_wr_pend,
     input logic [QUEUE_DEPTH*6-1:0] rq_wr_bank,
     input logic [QUEUE_DEPTH*ROW_W-1:0] rq_wr_row,
     input logic [QUEUE_DEPTH*3-1:0] rq_wr_chunk,
@@ -270,7 +272,7 @@ module rsd_sched_checker #(
   a_open_row_1 :
   assert property (@(posedge clk) disable iff (!rst_n) sc_col_valid[1] |-> row_matches(1));
 
-  // CHANNEL STOP, HELD POSITIONS AND POLICY
+  // CHANNEL STOP AND HELD POSITIONS
   a_stop_columns :
   assert property (@(posedge clk) disable iff (!rst_n) init_stop_q |-> sc_col_valid == 2'b00);
   a_stop_rows :
@@ -286,9 +288,118 @@ module rsd_sched_checker #(
   a_hold_1 :
   assert property (@(posedge clk) disable iff (!rst_n)
       sc_col_valid[1] |-> !hold_q[sc_col_pos[3:2]]);
-  a_closed_page :
+
+  // LAST COLUMN OF AN ENTRY
+  // Stage 3 sees pending columns up to three clocks old, and the queues may clear a granted column some
+  // clocks late. A column is taken as still to issue only when every view of the last four clocks shows
+  // it, and as gone when any view lacks it or it was granted in the last LAST_GRANTS clocks.
+  localparam int LAST_GRANTS = 6;
+  localparam int LAST_VIEWS = 3;
+
+  logic [QUEUE_DEPTH*4-1:0] rd_pend_q[LAST_VIEWS];
+  logic [QUEUE_DEPTH*4-1:0] wr_pend_q[LAST_VIEWS];
+  logic [LAST_GRANTS*2-1:0] last_valid;
+  logic [LAST_GRANTS*2-1:0] last_write;
+  logic [LAST_GRANTS*2*ENTRY_W-1:0] last_entry;
+  logic [LAST_GRANTS*2*2-1:0] last_pos;
+  logic [1:0] policy_q2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < LAST_VIEWS; k++) begin
+        rd_pend_q[k] <= '0;
+        wr_pend_q[k] <= '0;
+      end
+      last_valid <= '0;
+      last_write <= '0;
+      last_entry <= '0;
+      last_pos <= '0;
+      policy_q2 <= '0;
+    end else begin
+      rd_pend_q[0] <= rq_rd_pend;
+      wr_pend_q[0] <= rq_wr_pend;
+      for (int k = 1; k < LAST_VIEWS; k++) begin
+        rd_pend_q[k] <= rd_pend_q[k-1];
+        wr_pend_q[k] <= wr_pend_q[k-1];
+      end
+      last_valid <= {last_valid[(LAST_GRANTS-1)*2-1:0], sc_col_valid};
+      last_write <= {last_write[(LAST_GRANTS-1)*2-1:0], sc_col_write};
+      last_entry <= {last_entry[(LAST_GRANTS-1)*2*ENTRY_W-1:0], sc_col_entry};
+      last_pos <= {last_pos[(LAST_GRANTS-1)*2*2-1:0], sc_col_pos};
+      policy_q2 <= policy_q;
+    end
+  end
+
+  // Columns of the slot's entry granted lately or in this clock
+  function automatic logic [3:0] granted_columns(int slot);
+    logic [3:0] mask;
+    mask = '0;
+    for (int k = 0; k < LAST_GRANTS * 2; k++) begin
+      if (last_valid[k] && last_write[k] == sc_col_write[slot] &&
+          last_entry[k*ENTRY_W+:ENTRY_W] == sc_col_entry[slot*ENTRY_W+:ENTRY_W])
+        mask[last_pos[k*2+:2]] = 1'b1;
+    end
+    for (int other = 0; other < 2; other++) begin
+      if (sc_col_valid[other] && sc_col_write[other] == sc_col_write[slot] &&
+          sc_col_entry[other*ENTRY_W+:ENTRY_W] == sc_col_entry[slot*ENTRY_W+:ENTRY_W])
+        mask[sc_col_pos[other*2+:2]] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  // Pending columns of the slot's entry in any view (any_view set) or in every view
+  function automatic logic [3:0] pending_columns(int slot, bit any_view);
+    int entry;
+    logic [3:0] now;
+    logic [3:0] views;
+    entry = sc_col_entry[slot*ENTRY_W+:ENTRY_W];
+    now = sc_col_write[slot] ? rq_wr_pend[entry*4+:4] : rq_rd_pend[entry*4+:4];
+    views = now;
+    for (int k = 0; k < LAST_VIEWS; k++) begin
+      logic [3:0] past;
+      past = sc_col_write[slot] ? wr_pend_q[k][entry*4+:4] : rd_pend_q[k][entry*4+:4];
+      views = any_view ? (views | past) : (views & past);
+    end
+    return views;
+  endfunction
+
+  function automatic logic surely_last(int slot);
+    return (pending_columns(slot, 1'b1) & ~granted_columns(slot)) == '0;
+  endfunction
+
+  function automatic logic surely_more(int slot);
+    return (pending_columns(slot, 1'b0) & ~granted_columns(slot)) != '0;
+  endfunction
+
+  // Closed page is 0 and 3, open page 1. The policy is taken once it has stood for two clocks.
+  logic policy_steady;
+  logic closed_page;
+  logic open_page;
+
+  assign policy_steady = policy_q == policy_q2 && policy_q == cfg_row_policy;
+  assign closed_page = policy_steady && policy_q[0] == policy_q[1];
+  assign open_page = policy_steady && policy_q == 2'd1;
+
+  a_closed_last_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      policy_q == 2'd0 |-> (sc_col_valid & ~sc_col_ap) == 2'b00);
+      closed_page && sc_col_valid[0] && surely_last(0) |-> sc_col_ap[0]);
+  a_closed_last_1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      closed_page && sc_col_valid[1] && surely_last(1) |-> sc_col_ap[1]);
+  a_closed_more_0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      closed_page && sc_col_valid[0] && surely_more(0) |-> !sc_col_ap[0]);
+  a_closed_more_1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      closed_page && sc_col_valid[1] && surely_more(1) |-> !sc_col_ap[1]);
+  a_open_page :
+  assert property (@(posedge clk) disable iff (!rst_n) open_page |-> (sc_col_valid & sc_col_ap) == 2'b00);
+
+  // Both outcomes of the closed policy reached
+  c_closed_last :
+  cover property (@(posedge clk) disable iff (!rst_n) closed_page && sc_col_valid[0] && surely_last(0));
+  c_closed_more :
+  cover property (@(posedge clk) disable iff (!rst_n) closed_page && sc_col_valid[0] && surely_more(0));
 
   // WATERMARKS
   a_enter_write :
@@ -318,10 +429,12 @@ bind rsd_sched rsd_sched_checker #(
     .cfg_wr_high(cfg_wr_high),
     .cfg_wr_low(cfg_wr_low),
     .rq_rd_issue(rq_rd_issue),
+    .rq_rd_pend(rq_rd_pend),
     .rq_rd_bank(rq_rd_bank),
     .rq_rd_row(rq_rd_row),
     .rq_rd_chunk(rq_rd_chunk),
     .rq_wr_issue(rq_wr_issue),
+    .rq_wr_pend(rq_wr_pend),
     .rq_wr_bank(rq_wr_bank),
     .rq_wr_row(rq_wr_row),
     .rq_wr_chunk(rq_wr_chunk),

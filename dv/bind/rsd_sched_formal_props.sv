@@ -199,7 +199,7 @@ bind rsd_sched rsd_sched_formal_props #(
 `endif
 
 `ifndef FORMAL
-// PRE wait of an urgent row miss and forced refresh, restated from the sched_pre harness and its variants.
+// PRE wait of an urgent row miss and forced refresh, written from the urgency rules.
 module rsd_sched_pre_props #(
     parameter integer NUM_BANKS = 48,
     parameter integer QUEUE_DEPTH = 32,
@@ -210,12 +210,14 @@ module rsd_sched_pre_props #(
     input logic clk,
     input logic rst_n,
     input logic [QUEUE_DEPTH*4-1:0] rq_rd_issue,
+    input logic [QUEUE_DEPTH*4-1:0] rq_rd_pend,
     input logic [QUEUE_DEPTH*6-1:0] rq_rd_bank,
     input logic [QUEUE_DEPTH-1:0] rq_rd_hit,
     input logic [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rq_rd_older,
     input logic [QUEUE_DEPTH-1:0] rq_rd_urgent,
     input logic [QUEUE_DEPTH-1:0] rq_rd_rmw,
     input logic [QUEUE_DEPTH*4-1:0] rq_wr_issue,
+    input logic [QUEUE_DEPTH*4-1:0] rq_wr_pend,
     input logic [QUEUE_DEPTH*6-1:0] rq_wr_bank,
     input logic [QUEUE_DEPTH-1:0] rq_wr_hit,
     input logic [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rq_wr_older,
@@ -272,9 +274,10 @@ module rsd_sched_pre_props #(
   end
 
   // ENTRIES WAITING FOR A PRE
-  // An entry waits as the harnesses watch it: urgent with an issuable column off the port, its bank open
-  // on another row with the PRE flag set, no urgent entry ahead of it in the scheduler's order, no urgent
-  // entry of the other direction issuable and no other urgent hit to its bank.
+  // An entry waits when it is urgent with an issuable column off the port, its bank is open on another row
+  // with the PRE flag set, no urgent entry with an issuable column is ahead of it in rank, no urgent entry
+  // ahead of it hits its bank with a column still to issue, and no urgent entry of the other direction is
+  // issuable. Younger urgent hits of its direction do not hold the PRE.
   logic [QUEUE_DEPTH-1:0] rd_ready;
   logic [QUEUE_DEPTH-1:0] wr_ready;
   logic [QUEUE_DEPTH-1:0] rd_served;
@@ -301,18 +304,20 @@ module rsd_sched_pre_props #(
       rd_blocked = wr_urgent_any;
       wr_blocked = rd_urgent_any;
       for (int other = 0; other < QUEUE_DEPTH; other++) begin
-        if (other != entry && rq_rd_urgent[other] && rq_rd_issue[other*COLS+:COLS] != 0) begin
-          if (!((rq_rd_rmw[entry] && !rq_rd_rmw[other]) ||
-                (rq_rd_rmw[entry] == rq_rd_rmw[other] && rq_rd_older[other*QUEUE_DEPTH+entry])) ||
-              (rq_rd_hit[other] && rq_rd_bank[other*6+:6] == rd_bank)) begin
-            rd_blocked = 1'b1;
-          end
+        logic rd_ahead;
+        logic wr_ahead;
+        rd_ahead = !((rq_rd_rmw[entry] && !rq_rd_rmw[other]) ||
+                     (rq_rd_rmw[entry] == rq_rd_rmw[other] && rq_rd_older[other*QUEUE_DEPTH+entry]));
+        wr_ahead = !rq_wr_older[other*QUEUE_DEPTH+entry];
+        if (other != entry && rq_rd_urgent[other] && rd_ahead &&
+            (rq_rd_issue[other*COLS+:COLS] != 0 ||
+             (rq_rd_pend[other*COLS+:COLS] != 0 && rq_rd_hit[other] && rq_rd_bank[other*6+:6] == rd_bank))) begin
+          rd_blocked = 1'b1;
         end
-        if (other != entry && rq_wr_urgent[other] && rq_wr_issue[other*COLS+:COLS] != 0) begin
-          if (!rq_wr_older[other*QUEUE_DEPTH+entry] ||
-              (rq_wr_hit[other] && rq_wr_bank[other*6+:6] == wr_bank)) begin
-            wr_blocked = 1'b1;
-          end
+        if (other != entry && rq_wr_urgent[other] && wr_ahead &&
+            (rq_wr_issue[other*COLS+:COLS] != 0 ||
+             (rq_wr_pend[other*COLS+:COLS] != 0 && rq_wr_hit[other] && rq_wr_bank[other*6+:6] == wr_bank))) begin
+          wr_blocked = 1'b1;
         end
       end
 
@@ -381,8 +386,45 @@ module rsd_sched_pre_props #(
     end
   end
 
+  // URGENT ACT HOLD
+  // Outside a channel stop, a forced PRE or REFpb of one bank waits while the oldest urgent entry needs an
+  // ACT to another, closed bank. Every urgent entry with an issuable column on a closed bank is taken as a
+  // possible holder, over the clocks that the scheduler pipeline may lag.
+  localparam integer HOLD_LAG = 4;
+
+  logic [NUM_BANKS-1:0] urgent_closed;
+  logic [NUM_BANKS-1:0] urgent_closed_q[HOLD_LAG];
+  logic [NUM_BANKS-1:0] urgent_closed_seen;
+  logic act_hold;
+
+  always_comb begin
+    urgent_closed = '0;
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      if (rq_rd_urgent[entry] && rq_rd_issue[entry*COLS+:COLS] != 0 && rq_rd_bank[entry*6+:6] < NUM_BANKS &&
+          !bk_open[rq_rd_bank[entry*6+:6]])
+        urgent_closed[rq_rd_bank[entry*6+:6]] = 1'b1;
+      if (rq_wr_urgent[entry] && rq_wr_issue[entry*COLS+:COLS] != 0 && rq_wr_bank[entry*6+:6] < NUM_BANKS &&
+          !bk_open[rq_wr_bank[entry*6+:6]])
+        urgent_closed[rq_wr_bank[entry*6+:6]] = 1'b1;
+    end
+    urgent_closed_seen = urgent_closed;
+    for (int k = 0; k < HOLD_LAG; k++) urgent_closed_seen |= urgent_closed_q[k];
+    if (ref_req_bank < NUM_BANKS) urgent_closed_seen[ref_req_bank] = 1'b0;
+    act_hold = !init_stop && (ref_req_cmd == CMD_PRE || ref_req_cmd == CMD_REFPB) && urgent_closed_seen != 0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < HOLD_LAG; k++) urgent_closed_q[k] <= '0;
+    end else begin
+      urgent_closed_q[0] <= urgent_closed;
+      for (int k = 1; k < HOLD_LAG; k++) urgent_closed_q[k] <= urgent_closed_q[k-1];
+    end
+  end
+
   // FORCED REFRESH
-  // A forced request whose flag is set is on the row slot in the next clock.
+  // A forced request whose flag is set is on the row slot in the next clock, unless the urgent ACT hold
+  // may keep it.
   logic forced_legal;
   logic forced_legal_q;
   logic bad_forced;
@@ -397,7 +439,7 @@ module rsd_sched_pre_props #(
       CMD_SRX: forced_legal = bk_srx_ok;
       default: forced_legal = 1'b0;
     endcase
-    forced_legal = forced_legal && forced_valid && !sc_ref_ack;
+    forced_legal = forced_legal && forced_valid && !sc_ref_ack && !act_hold;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
