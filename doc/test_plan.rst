@@ -32,7 +32,7 @@ Write drain and turnaround      mixed, random, case_model_o3
 Age cap                         random, update_phy, update_ctrl, refresh_forced_hit, case_age_cap_starve,
                                 case_urgent_partial, case_update_back_to_back, case_ctrl_update_forced,
                                 case_identical_data, case_same_group_below, case_age_group_partners,
-                                and the age checker
+                                case_age_urgent_reset_cap, case_age_urgent_raised_cap and the age checker
 Read/write mode and watermarks  case_mode_no_urgency, case_mode_watermark_full_reads,
                                 case_mode_write_drain, case_mode_row_order
 Forwarding and merging          raw_order, o2, o3, case_model_o2, case_model_two_copies, case_model_o3
@@ -171,11 +171,27 @@ clocks after a PHY update ack dropped, which shows that case_sr_update_race held
 
 case_age_group_partners programs tRRDL (2 slots) below tRRDS (80) and WR to RD of the same group (4) below that
 of the other group (80), so that the registers take the other-group values, and sets AGE_CAP to
-1,000 + 230 D clocks. That is above the service time worked from the other-group values (2,653 clocks at depth 8
-and 8,173 at depth 32) and from the same-group values (1,525 and 3,781 clocks), so AGE_BOUND stays clear. Row
+1,000 + 320 D clocks. That is above the service time worked from the other-group values (3,377 clocks at depth 8
+and 11,137 at depth 32) and from the same-group values (1,825 and 4,929 clocks), so AGE_BOUND stays clear. Row
 misses to two banks per PC, two reads to a write, half of the reads to rows written eight rounds before, keep
 both queues full while the age checker measures every wait against the cap. The case adds the ``timing``
 operation, which writes a timing register and hands its slot count to the device models.
+
+At the reset registers S is 4,929 clocks at depth 32, above the reset AGE_CAP of 4,096, so a run at 48 banks
+and depth 32 that keeps the reset cap gives no bound, and the age checker checks none of its waits. The two
+age_urgent cases run reads and whole writes of both directions on a few banks at the 4x rate, behind row-hit
+streams, with every bank starting at the forced level:
+
+- case_age_urgent_raised_cap (48 banks, depth 32) sets AGE_CAP to 4,992, S rounded up to a multiple of 64,
+  before INIT_START, so entries turn urgent after 63 clocks and every wait is checked against the cap.
+- case_age_urgent_reset_cap (16 banks, depth 8) keeps the reset cap, where S is 1,825 clocks and entries turn
+  urgent after 2,271. Its writes to a stream bank come one every 900 clocks, so they stay below the high
+  watermark and wait in read mode until they turn urgent.
+
+Each requires at least one checked wait above the urgency threshold (``expect_age_wait``), a count of waits
+checked against the cap (``expect_age_checked``) and the refreshes of the hot bank that its ticks call for,
+and then reads ERROR.AGE_BOUND at AGE_CAP of S - 1, S and the reset value, which the age checker compares with
+its own S as well.
 
 Checkers and monitors in every top-level run
 --------------------------------------------
@@ -186,7 +202,9 @@ Checkers and monitors in every top-level run
   the clock after SRE to the SRX clock plus tXS. Its C model works out S and G from its register copy and
   QUEUE_DEPTH, term by term as the age cap section gives them, and decides in every clock whether the
   registers give a bound (AGE_CAP at least S, a tick count of up to 32 that closes the sum, UPDATE_INTERVAL
-  zero or at least S, and G at most 30). A run fails when a wait reaches the cap. A wait that runs through a
+  zero or at least S, and G at most 30). At the start of every run it works the terms out for the reset
+  registers at depths 32 and 8 and fails the run unless they equal the worked example of the age cap section
+  (S of 4,929 and 1,825 clocks). A run fails when a wait reaches the cap. A wait that runs through a
   clock without a bound, from its earliest acceptance to its end, is left out and counted as exempt, because
   the specification promises nothing for it. In registers this covers the cap of 16 set to raise the error
   bits and both programmed timing sets, whose G is above 30 (47 and 37 clocks), so no wait of that test is
@@ -240,6 +258,14 @@ Checkers and monitors in every top-level run
 - rsd_init_checker fails when a table request to a PC is held for more than max(1, h(T) - 2) clocks, with T
   the largest of tRFCab, tMRD, tRP and six slots, when a PC acknowledges a table command it was not asked for,
   or when the request changes before its acknowledge.
+- rsd_sched_checker checks the row policy on every column command. Under the closed policy (0 or 3) a column
+  must carry auto-precharge when no view of its entry's pending columns over the last four clocks holds a
+  column that has not been granted in the last six, and must not carry it when every such view holds one.
+  Under the open policy no column carries it.
+- rsd_sched_pre_props counts the wait of the oldest urgent entry for the PRE of a row that it misses. A younger
+  urgent hit of its direction does not hold the PRE, and an older urgent entry with a column still to issue
+  that hits the row does. A forced PRE or REFpb request is exempt from the next-clock rule while an urgent
+  entry with an issuable column waits on another closed bank, in the clock or the four before.
 - rsd_sched_hold_checker fails when a column command names the bank of a forced PRE request in the clock
   after that request, or any bank in the clock after a forced PREA request, because a forced refresh keeps
   column commands away from its banks. It is bound into the rsd_sched bench as well.

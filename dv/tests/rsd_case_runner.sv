@@ -8,6 +8,16 @@ module rsd_case_runner #(
   import rsd_tb_pkg::*;
   import rsd_model_pkg::*;
 
+  // AGE CHECKER RESULTS
+  import "DPI-C" function longint rsd_age_wait_max(
+    input int pc,
+    input int write
+  );
+  import "DPI-C" function longint rsd_age_served(
+    input int pc,
+    input int write
+  );
+
   localparam int NUM_PC = 2;
   localparam int NUM_IDS = 256;
   localparam int CLOCK_PS = 2500;
@@ -421,6 +431,7 @@ module rsd_case_runner #(
       "wait_columns": return args == 4;
       "ar", "expect_columns": return args == 5;
       "addr", "aw": return args == 7;
+      "expect_age_checked", "expect_age_wait": return args == 1;
       default: return -1;
     endcase
   endfunction
@@ -1197,6 +1208,22 @@ module rsd_case_runner #(
         a = value_of(words[1], index);
         if (rsd_model_checked_bytes() < a)
           case_error($sformatf("only %0d read bytes checked, expected at least %0d", rsd_model_checked_bytes(), a));
+      end
+      // Requests whose wait the age checker held against the cap, and the longest such wait, over the run
+      "expect_age_checked": begin
+        a = 0;
+        for (int pc = 0; pc < NUM_PC; pc++) a += rsd_age_served(pc, 0) + rsd_age_served(pc, 1);
+        b = value_of(words[1], index);
+        if (a < b) case_error($sformatf("%0d waits checked against the age cap, expected at least %0d", a, b));
+        else note("case", $sformatf("%s %0d waits checked against the age cap", where(), a));
+      end
+      "expect_age_wait": begin
+        a = 0;
+        for (int pc = 0; pc < NUM_PC; pc++)
+          for (int write = 0; write < 2; write++) if (rsd_age_wait_max(pc, write) > a) a = rsd_age_wait_max(pc, write);
+        b = value_of(words[1], index);
+        if (a < b) case_error($sformatf("longest checked wait %0d clocks, expected at least %0d", a, b));
+        else note("case", $sformatf("%s longest checked wait %0d clocks", where(), a));
       end
       default: begin
         case_error({"operation '", op, "' cannot run here"});
