@@ -185,8 +185,9 @@ streams, with every bank starting at the forced level:
 - case_age_urgent_raised_cap (48 banks, depth 32) sets AGE_CAP to 4,992, S rounded up to a multiple of 64,
   before INIT_START, so entries turn urgent after 63 clocks and every wait is checked against the cap.
 - case_age_urgent_reset_cap (16 banks, depth 8) keeps the reset cap, where S is 1,825 clocks and entries turn
-  urgent after 2,271. Its writes to a stream bank come one every 900 clocks, so they stay below the high
-  watermark and wait in read mode until they turn urgent.
+  urgent after 2,271. Read streams keep the read queue of PC0 full, and its writes come one every 900 clocks
+  to a bank of their own, so they stay below the high watermark and, with a read entry always live, wait in
+  read mode until they turn urgent.
 
 Each requires at least one checked wait above the urgency threshold (``expect_age_wait``), a count of waits
 checked against the cap (``expect_age_checked``) and the refreshes of the hot bank that its ticks call for,
