@@ -208,7 +208,7 @@ Checkers and monitors in every top-level run
   (S of 4,929 and 1,825 clocks). A run fails when a wait reaches the cap. A wait that runs through a
   clock without a bound, from its earliest acceptance to its end, is left out and counted as exempt, because
   the specification promises nothing for it. In registers this covers the cap of 16 set to raise the error
-  bits and both programmed timing sets, whose G is above 30 (47 and 37 clocks), so no wait of that test is
+  bits and both programmed timing sets, whose G is above 30 (47 and 40 clocks), so no wait of that test is
   checked after its first traffic phase.
 
   The checker also compares ERROR.AGE_BOUND in the read data of every ERROR read that a test makes with its
