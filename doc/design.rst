@@ -81,8 +81,10 @@ and a PRE or PREA that meets a granted column is cancelled at the end.
 Row close
 ---------
 
-Under the adaptive policy a column command carries auto-precharge when its entry has no other live column and
-no other queued entry hits the row. A row that has served two entries at once is taken for a sequential stream
+Under the closed policy the column that leaves its entry with no column to issue carries auto-precharge.
+Stage 1 passes each entry's pending columns to stage 3, which drops the columns granted in the last three
+clocks, so a column held back by a hazard or an RMW fill still keeps the row open. Under the adaptive policy
+that column carries auto-precharge when also no other queued entry hits the row. A row that has served two entries at once is taken for a sequential stream
 and stays open until its last chunk. A bank whose last row was streamed to its last chunk keeps its next row
 open from the first chunk as well, because a stream often finds one chunk of a row alone in the queue. A PRE to
 the bank drops that hint, so random traffic soon returns to auto-precharge.

@@ -486,8 +486,8 @@ one.
 For example, when a read and a write to banks of one bank group each wait for a legal row command and neither
 is urgent, the one of the current mode goes first. The mode that decides is the one that selects the column
 commands of the same clock. When the two wait in different bank groups and neither is urgent, the order is
-free. A forced refresh request goes ahead of all of these, and an unforced one waits until none of them wants
-the row slot.
+free. A forced refresh request goes ahead of all of these, except that one for another bank waits while the
+oldest urgent entry needs an ACT (see urgency). An unforced one waits until none of them wants the row slot.
 
 Age cap
 -------
@@ -523,17 +523,21 @@ are served oldest first, ahead of everything but a forced refresh:
   next clock is its direction, slot 0 may serve its bank in the clock before, and one of its columns has not
   gone to the port meanwhile. Both column slots try its bank group first, so younger urgent entries of other
   bank groups take only the slot it leaves;
-- an urgent entry may precharge a row that still has non-urgent hits, and columns of non-urgent entries stay
-  off its bank until the PRE has gone;
-- a row with an urgent hit is not precharged for another entry;
+- an urgent entry may precharge a row that still has hits, and columns of non-urgent entries and of younger
+  urgent entries of its direction stay off its bank until the PRE has gone;
+- a row is not precharged for an urgent entry while an older urgent entry of its direction, with a column
+  still to issue, hits it, nor while an urgent entry of the other direction hits it with a column that may
+  issue and the mode is that direction;
 - no row is opened for a non-urgent entry of a bank where an urgent entry waits;
-- unforced refresh waits while an urgent entry needs an ACT or a PRE, because each REFpb delays every other
-  bank's ACT by tRREFD;
+- while the oldest urgent entry of either direction needs an ACT to a closed bank, a forced PRE or REFpb of
+  another bank waits, except during a channel stop, because each REFpb delays every other bank's ACT by
+  tRREFD;
+- unforced refresh waits while an urgent entry needs an ACT or a PRE;
 - urgent entries hold the read/write mode against the watermarks.
 
-In the first two rules an entry is urgent with a column that may issue, and oldest means first in rank among
-such entries of its direction (for the row hit, among those that hit their row and have a column that is not
-on the port). When both directions have an urgent entry with a column that may issue, the ACT rule applies to
+In the first two rules and the refresh rule an entry is urgent with a column that may issue, and oldest means
+first in rank among such entries of its direction (for the row hit, among those that hit their row and have a
+column that is not on the port). Older in the precharge rules means earlier in rank. When both directions have an urgent entry with a column that may issue, the ACT rule applies to
 the direction of the mode in the next clock.
 
 With urgent entries in both directions the mode alternates. Each direction keeps the mode for a dwell of 31
@@ -557,39 +561,52 @@ Term                         Clocks
 ============================ ==================================================================
 c, column spacing (slots)    max(tCCDL, 2)
 P, precharge                 h(max(tRP, 6))
+Q, closed bank to ACT        max(P, h(tRREFD) + 3)
 O_R, read row open           h(max(tRAS, tRCD + 3 c + tRTP))
 O_W, write row open          h(max(tRAS, tRCD + 3 c + WR to PRE))
 L, ACT spacing               max(h(tRC), h(max(tRRDL, tRRDS)), h(tFAW))
-C_R and C_W, row cycles      max(L, O_R + P) and max(L, O_W + P)
+C_R and C_W, row cycles      max(L, O_R + Q) and max(L, O_W + Q)
 U, turnaround                h(max(WR to RD same group, WR to RD other group, RD to WR))
 R, rows                      D x max(C_R + C_W + 2 U, 2 M)
 H, bank free for refresh     max(h(tRC), max(O_R, O_W) + P)
-F, forced refresh per tick   H + h(tRFCpb) + M
-A, events that come once     H + h(tRFCab) + M, plus h(tRREFD), plus h(tRFCab) + 1, plus 2 x 96
+F, refresh per tick          H + max(h(tRREFD) + h(tRFCpb), h(tRFCab)) + M
+A, events that come once     h(tRFCab) + 1 + 2 x 96
 I, 4x tick interval          tREFI shifted right by three bits
-G, one chunk in a window     max(h(max(tRAS, tRTP, WR to PRE)) + P, h(tRC)) + h(tRCD + 3 c)
+G, one chunk in a window     max(h(max(tRAS, tRTP, WR to PRE)) + Q, h(tRC)) + h(tRCD + 3 c)
 ============================ ==================================================================
 
 S = R + A + n F, with n the smallest count from 1 to 32 for which R + A + n F < n I.
 
 The terms come from these steps:
 
+- The entries ranked ahead of the urgent entry are fixed once it turns urgent, because later entries turn
+  urgent later. Each of them is served while it is the oldest of its direction. No entry of its direction
+  closes the row of the oldest, younger urgent entries keep their columns off its bank while it waits for a
+  PRE, and an entry whose row it closes is counted in its own turn, so every chunk is counted once.
 - Each of the at most D chunks of the entry's direction, its own included, costs one row cycle of each
   direction with their turnarounds while the two directions are served in turn. When both directions hold
   urgent entries it costs one window of each direction instead. A chunk started in a window ends in it when
-  G is 30 or less, because its row is not closed for another entry.
-- A forced refresh of the bank closes the row, waits tRP and tRC, and runs tRFCpb, which is H + h(tRFCpb).
-  The window in which it starts is lost as well. The bank takes at most one forced refresh per tick, and a
-  window of S clocks holds at most floor(S / I) + 1 ticks, so n ticks cover S exactly when S < n I.
-- At most once within S come the all-bank fallback (H + h(tRFCab) + M), one unforced REFpb issued before
-  the entry needed its row command (tRREFD), a self-refresh entry whose SRE waits for the REFab paid before
-  it (h(tRFCab) + 1), and two controller-update quiesces of 96 clocks. A controller-initiated quiesce waits
-  for no refresh (see the PHY contract), so a tick inside it cannot make it longer.
+  G is 30 or less, because the other direction's urgent entries do not precharge its row while the mode is
+  its direction.
+- No refresh of another bank starts while the oldest urgent entry waits for its ACT. The scheduler sees that
+  wait up to three clocks after the bank closes or the entry becomes the oldest, so a REFpb issued in that
+  time holds the ACT for tRREFD. The ACT therefore comes within Q clocks of the later of those two events,
+  unless L holds it longer.
+- Each tick costs the bank at most one forced REFpb or one all-bank fallback, never both, because a bank
+  reaches the forced level only at a tick and a REFab lowers every bank. A forced REFpb closes the row, waits
+  tRP, tRC and tRREFD after the REFpb of another bank, and runs tRFCpb. The fallback closes every bank and
+  runs tRFCab. Under load the fallback can follow every tick, because banks that stay open, or that unforced
+  refresh does not reach, come to the forced level together. The window in which either starts is lost as
+  well. A window of S clocks holds at most floor(S / I) + 1 ticks, so n ticks cover S exactly when S < n I.
+- At most once within S come a self-refresh entry whose SRE waits for the REFab paid before it
+  (h(tRFCab) + 1) and two controller-update quiesces of 96 clocks. A controller-initiated quiesce waits for no
+  refresh (see the PHY contract), so a tick inside it cannot make it longer.
 
-With the default registers P = 6, O_R = 13, O_W = 18, C_R = 19, C_W = 24 and U = 6, so a pair of row cycles
-takes 55 clocks, less than the 64 of two windows. At depth 32, R = 2,048, H = 24, F = 120, A = 533 and I = 390,
-and n = 10 gives S = 2,581 + 1,200 = 3,781 < 3,900. With the default cap an entry turns urgent after 315
-clocks. At depth 8, R = 512 and n = 4 gives S = 1,525. G is 28 clocks.
+With the default registers P = 6, Q = 7, O_R = 13, O_W = 18, C_R = 20, C_W = 25 and U = 6, so a pair of row
+cycles takes 57 clocks, less than the 64 of two windows. At depth 32, R = 2,048, H = 24, F = 196, A = 333 and
+I = 390, and n = 13 gives S = 2,381 + 2,548 = 4,929 < 5,070. This is above the default cap, so at depth 32 the
+default registers give no bound until AGE_CAP is raised to S or more. At depth 8, R = 512 and n = 5 gives
+S = 1,825, and with the default cap an entry turns urgent after 2,271 clocks. G is 29 clocks.
 
 The controller computes S from the registers. It is ready at most 40 clocks after the last timing write, and
 until then the threshold is zero, which makes every entry urgent.
@@ -598,7 +615,8 @@ The bound holds when the PHY holds each update no longer than the specification 
 one. They give none, and ERROR.AGE_BOUND is set in every clock from INIT_START on, when any of these holds:
 
 - AGE_CAP is below S,
-- no count n up to 32 closes the sum,
+- no count n up to 32 closes the sum, which includes every setting whose refresh cannot keep up at the 4x
+  rate (F of I or more),
 - UPDATE_INTERVAL is between 1 and S - 1, because the quiesce before a controller-initiated update counts,
 - G is above 30.
 
@@ -660,7 +678,8 @@ soon as the state moves. No pull-in is requested while a REFab is due or a self-
 
 A request for a bank at the forced level is forced. The scheduler takes a forced request in the first clock in
 which it is legal, ahead of every queued row command, and keeps ACT and column commands away from the bank
-(a PRE goes first even over pending row hits). An unforced request takes the row slot only when no queued row
+(a PRE goes first even over pending row hits). A forced PRE or REFpb of a bank waits, outside a channel stop,
+while the oldest urgent entry needs an ACT to another closed bank (see urgency). An unforced request takes the row slot only when no queued row
 command wants it.
 
 When more than half the banks are at the forced level and every bank is above -8, the unit holds every bank

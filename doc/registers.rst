@@ -23,7 +23,7 @@ Control and status
 Offset  Register         Access Reset    Fields
 ======= ================ ====== ======== =================================================================
 0x000   CTRL             RW     0x8      0 INIT_START (set only), 1 SR_REQ, 3:2 ROW_POLICY (0 closed,
-                                         1 open, 2 adaptive), 4 COUNTER_CLEAR (write 1, reads 0)
+                                         1 open, 2 adaptive, 3 closed), 4 COUNTER_CLEAR (write 1, reads 0)
 0x004   STATUS           RO     0x0      0 READY, 1 INIT_BUSY, 2 IN_UPDATE, 3 PC0_IN_SR, 4 PC1_IN_SR,
                                          6:5 PC0_RATE, 8:7 PC1_RATE (0 1x, 1 2x, 2 4x)
 0x008   ERROR            W1C    0x0      0 DECODE, 1 DEBT_LIMIT, 2 AGE_CAP, 3 UPDATE_LONG, 4 AGE_BOUND
@@ -32,6 +32,19 @@ Offset  Register         Access Reset    Fields
 0x010   DECODE_ADDR      RO     0x0      Address of the last decode error
 0x014   CONFIG           RO     build    7:0 NUM_BANKS, 15:8 QUEUE_DEPTH, 19:16 AXI_ID_W, 23:20 ROW_W
 ======= ================ ====== ======== =================================================================
+
+ROW_POLICY decides which column commands carry auto-precharge. The last column of an entry is the one that
+leaves it with no column still to issue.
+
+- Closed (0, and 3 acts the same): the last column of every entry carries auto-precharge, so a chunk needs one
+  ACT unless refresh or an older urgent entry closes its row first.
+- Open (1): no column carries auto-precharge. A row closes on a conflict, for refresh, or when it has been idle
+  for IDLE_CLOSE clocks.
+- Adaptive (2, the reset value): the last column of an entry carries auto-precharge when no other queued entry
+  hits the row, unless the bank is taken for a sequential stream that has not reached the last chunk of the
+  row.
+
+IDLE_CLOSE applies under every policy.
 
 Timing
 ------
@@ -125,12 +138,14 @@ Age bound
 The block computes the service time S of the specification's age-cap section from the timing registers and
 QUEUE_DEPTH, and an entry turns urgent when its wait reaches AGE_CAP minus S. S is ready at most 40 clocks
 after the last timing write, and until then the threshold is zero, which makes every entry urgent. With the
-default registers S is 3,781 clocks at depth 32 and 1,525 clocks at depth 8.
+default registers S is 4,929 clocks at depth 32 and 1,825 clocks at depth 8, so at depth 32 the default
+AGE_CAP of 4,096 gives no bound and AGE_BOUND is set.
 
 Some settings leave no bound. ERROR.AGE_BOUND is set in every clock from INIT_START on in which one of these
 holds:
 
-- AGE_CAP is below S, or no count of up to 32 ticks closes the sum that gives S,
+- AGE_CAP is below S, or no count of up to 32 ticks closes the sum that gives S (as when refresh cannot keep
+  up at the 4x rate),
 - UPDATE_INTERVAL is between 1 and S - 1,
 - one chunk does not fit the reach of a read/write window, as the specification defines it.
 
