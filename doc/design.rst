@@ -81,13 +81,15 @@ and a PRE or PREA that meets a granted column is cancelled at the end.
 Row close
 ---------
 
-Under the closed policy the column that leaves its entry with no column to issue carries auto-precharge.
-Stage 1 passes each entry's pending columns to stage 3, which drops the columns granted in the last three
-clocks, so a column held back by a hazard or an RMW fill still keeps the row open. Under the adaptive policy
-that column carries auto-precharge when also no other queued entry hits the row. A row that has served two entries at once is taken for a sequential stream
-and stays open until its last chunk. A bank whose last row was streamed to its last chunk keeps its next row
-open from the first chunk as well, because a stream often finds one chunk of a row alone in the queue. A PRE to
-the bank drops that hint, so random traffic soon returns to auto-precharge.
+Under the closed policy the column that leaves its entry with no column to issue carries auto-precharge,
+unless another queued entry hits the row. Stage 1 passes each entry's pending columns to stage 3, which drops
+the columns granted in the last three clocks, so a column held back by a hazard or an RMW fill still keeps
+the row open.
+
+The adaptive policy adds a stream hint. A row that has served two entries at once is taken for a sequential
+stream and stays open until its last chunk. A bank whose last row was streamed to its last chunk keeps its
+next row open from the first chunk as well, because a stream often finds one chunk of a row alone in the
+queue. A PRE to the bank drops that hint, so random traffic soon returns to auto-precharge.
 
 Row commands
 ------------
@@ -112,6 +114,13 @@ read may close a row that only queued writes hit, and in write mode a write may 
 hit. The other direction opens no row in a bank where entries of the current mode wait, so the two
 directions cannot take turns reopening one bank. Without this, a read to a bank whose open row was kept for
 queued writes waited for the next write drain, and every later read of its AXI ID waited behind it.
+
+Urgent entries rank among themselves in stage 1. For each entry it forms, from the priority matrix and a bank
+compare, whether an urgent entry ranked ahead of it hits or misses the open row of its bank. An urgent miss
+may precharge unless an earlier urgent hit of its direction still has columns to issue, and the urgent
+entries ranked behind it keep their columns off the bank meanwhile. Stage 1 also registers whether the oldest
+urgent entry of each direction needs an ACT to a closed bank, and stage 3 holds a forced PRE or REFpb of any
+other bank while it does, so that no REFpb restarts tRREFD in front of that ACT.
 
 Queues
 ------

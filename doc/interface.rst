@@ -519,10 +519,11 @@ are served oldest first, ahead of everything but a forced refresh:
 
 - the oldest urgent entry that needs an ACT gets the row slot three clocks after a queue state in which its
   bank is closed and past its own timers, when the ACT is legal in the clock before and no forced refresh waits then;
-- the oldest urgent row hit has a column on slot 0 three clocks after the queue state, when the mode of the
-  next clock is its direction, slot 0 may serve its bank in the clock before, and one of its columns has not
-  gone to the port meanwhile. Both column slots try its bank group first, so younger urgent entries of other
-  bank groups take only the slot it leaves;
+- the oldest urgent row hit that no older urgent entry of its direction holds off its bank (see below) has a
+  column on slot 0 three clocks after the queue state, when the mode of the next clock is its direction,
+  slot 0 may serve its bank in the clock before, and one of its columns has not gone to the port
+  meanwhile. Both column slots try its bank group first, so younger urgent entries of other bank groups
+  take only the slot it leaves;
 - an urgent entry may precharge a row that still has hits, and columns of non-urgent entries and of younger
   urgent entries of its direction stay off its bank until the PRE has gone;
 - a row is not precharged for an urgent entry while an older urgent entry of its direction, with a column
@@ -537,8 +538,9 @@ are served oldest first, ahead of everything but a forced refresh:
 
 In the first two rules and the refresh rule an entry is urgent with a column that may issue, and oldest means
 first in rank among such entries of its direction (for the row hit, among those that hit their row and have a
-column that is not on the port). Older in the precharge rules means earlier in rank. When both directions have an urgent entry with a column that may issue, the ACT rule applies to
-the direction of the mode in the next clock.
+column that is not on the port). Older in the precharge rules means earlier in rank. When both directions
+have an urgent entry with a column that may issue, the ACT rule applies to the direction of the mode in the
+next clock.
 
 With urgent entries in both directions the mode alternates. Each direction keeps the mode for a dwell of 31
 clocks and the switch takes one more, so a window lasts M = 32 clocks. The scheduler pipeline leaves 30 clocks

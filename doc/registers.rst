@@ -36,13 +36,12 @@ Offset  Register         Access Reset    Fields
 ROW_POLICY decides which column commands carry auto-precharge. The last column of an entry is the one that
 leaves it with no column still to issue.
 
-- Closed (0, and 3 acts the same): the last column of every entry carries auto-precharge, so a chunk needs one
-  ACT unless refresh or an older urgent entry closes its row first.
+- Closed (0, and 3 acts the same): the last column of an entry carries auto-precharge unless another queued
+  entry hits the row, so a chunk needs one ACT unless refresh or an older urgent entry closes its row first.
 - Open (1): no column carries auto-precharge. A row closes on a conflict, for refresh, or when it has been idle
   for IDLE_CLOSE clocks.
-- Adaptive (2, the reset value): the last column of an entry carries auto-precharge when no other queued entry
-  hits the row, unless the bank is taken for a sequential stream that has not reached the last chunk of the
-  row.
+- Adaptive (2, the reset value): as closed, except that a bank taken for a sequential stream keeps its row
+  open until the stream reaches the last chunk of the row.
 
 IDLE_CLOSE applies under every policy.
 
