@@ -43,6 +43,9 @@ module rsd_csr_age #(
   localparam [SPAN_W-1:0] REACH = RSD_WINDOW_REACH[SPAN_W-1:0];
   localparam [SPAN_W-1:0] PRECHARGE_MIN = RSD_PRECHARGE_MIN_SL[SPAN_W-1:0];
   localparam [SPAN_W-1:0] COLUMN_GAP_MIN = 2;  // slots, one clock
+  // A REFpb of another bank can still come three clocks after the bank of the oldest urgent entry
+  // closes, because the refresh hold sees that bank three clocks late.
+  localparam [SPAN_W-1:0] REFRESH_LAG = 6;  // slots
   // Two controller-update quiesces and the clock of the SRE
   localparam integer FIXED_INT = 2 * RSD_UPDATE_ACK_MAX + 1;
   localparam [SPAN_W-1:0] FIXED_CLOCKS = FIXED_INT[SPAN_W-1:0];
@@ -114,6 +117,7 @@ module rsd_csr_age #(
   reg [SPAN_W-1:0] ras_s1;
   reg [SPAN_W-1:0] close_wait_s1;  // longest wait of a PRE after the last command of its row
   reg [SPAN_W-1:0] precharge_s1;
+  reg [SPAN_W-1:0] act_wait_s1;  // bank closed to its ACT
   reg [SPAN_W-1:0] wr2rd_s1;  // WR to RD of either group
   reg [SPAN_W-1:0] rd2wr_s1;
   reg [SPAN_W-1:0] row_cycle_s1;
@@ -135,6 +139,7 @@ module rsd_csr_age #(
       ras_s1 <= {SPAN_W{1'b0}};
       close_wait_s1 <= {SPAN_W{1'b0}};
       precharge_s1 <= {SPAN_W{1'b0}};
+      act_wait_s1 <= {SPAN_W{1'b0}};
       wr2rd_s1 <= {SPAN_W{1'b0}};
       rd2wr_s1 <= {SPAN_W{1'b0}};
       row_cycle_s1 <= {SPAN_W{1'b0}};
@@ -151,6 +156,9 @@ module rsd_csr_age #(
       ras_s1 <= widen(cfg_t_ras);
       close_wait_s1 <= larger(widen(cfg_t_ras), larger(widen(cfg_t_rtp), widen(cfg_t_wr2pre)));
       precharge_s1 <= larger(widen(cfg_t_rp), PRECHARGE_MIN);
+      act_wait_s1 <= larger(
+          larger(widen(cfg_t_rp), PRECHARGE_MIN), widen(cfg_t_rrefd) + REFRESH_LAG
+      );
       wr2rd_s1 <= larger(widen(cfg_t_wr2rdl), widen(cfg_t_wr2rds));
       rd2wr_s1 <= widen(cfg_t_rd2wr);
       row_cycle_s1 <= widen(cfg_t_rc);
@@ -170,6 +178,7 @@ module rsd_csr_age #(
   reg [SPAN_W-1:0] close_wait_s2;
   reg [SPAN_W-1:0] col_reach_s2;
   reg [SPAN_W-1:0] precharge_s2;
+  reg [SPAN_W-1:0] act_wait_s2;
   reg [SPAN_W-1:0] turn_s2;
   reg [SPAN_W-1:0] row_cycle_s2;
   reg [SPAN_W-1:0] act_gap_s2;
@@ -185,6 +194,7 @@ module rsd_csr_age #(
       close_wait_s2 <= {SPAN_W{1'b0}};
       col_reach_s2 <= {SPAN_W{1'b0}};
       precharge_s2 <= {SPAN_W{1'b0}};
+      act_wait_s2 <= {SPAN_W{1'b0}};
       turn_s2 <= {SPAN_W{1'b0}};
       row_cycle_s2 <= {SPAN_W{1'b0}};
       act_gap_s2 <= {SPAN_W{1'b0}};
@@ -198,6 +208,7 @@ module rsd_csr_age #(
       close_wait_s2 <= clocks(close_wait_s1);
       col_reach_s2 <= clocks(col_span_s1);
       precharge_s2 <= clocks(precharge_s1);
+      act_wait_s2 <= clocks(act_wait_s1);
       turn_s2 <= clocks(larger(wr2rd_s1, rd2wr_s1));
       row_cycle_s2 <= clocks(row_cycle_s1);
       act_gap_s2 <= clocks(larger(rrd_s1, faw_s1));
@@ -214,9 +225,8 @@ module rsd_csr_age #(
   reg [SPAN_W-1:0] bank_free_s3;  // close an open row and meet tRC for a refresh
   reg [SPAN_W-1:0] chunk_reach_s3;  // first chunk of a window
   reg [SPAN_W-1:0] turn_s3;
-  reg [SPAN_W-1:0] rfcpb_s3;
+  reg [SPAN_W-1:0] refresh_s3;  // forced REFpb after another bank's, or the fallback REFab
   reg [SPAN_W-1:0] rfcab_s3;
-  reg [SPAN_W-1:0] rrefd_s3;
   reg [RSD_REFI_W-1:0] tick_clocks_s3;
   wire [SPAN_W-1:0] row_floor = larger(row_cycle_s2, act_gap_s2);
   wire [SPAN_W-1:0] open_longest = larger(read_open_s2, write_open_s2);
@@ -228,28 +238,25 @@ module rsd_csr_age #(
       bank_free_s3 <= {SPAN_W{1'b0}};
       chunk_reach_s3 <= {SPAN_W{1'b0}};
       turn_s3 <= {SPAN_W{1'b0}};
-      rfcpb_s3 <= {SPAN_W{1'b0}};
+      refresh_s3 <= {SPAN_W{1'b0}};
       rfcab_s3 <= {SPAN_W{1'b0}};
-      rrefd_s3 <= {SPAN_W{1'b0}};
       tick_clocks_s3 <= {RSD_REFI_W{1'b0}};
     end else begin
-      read_cycle_s3 <= larger(row_floor, read_open_s2 + precharge_s2);
-      write_cycle_s3 <= larger(row_floor, write_open_s2 + precharge_s2);
+      read_cycle_s3 <= larger(row_floor, read_open_s2 + act_wait_s2);
+      write_cycle_s3 <= larger(row_floor, write_open_s2 + act_wait_s2);
       bank_free_s3 <= larger(row_cycle_s2, open_longest + precharge_s2);
-      chunk_reach_s3 <= larger(row_cycle_s2, close_wait_s2 + precharge_s2) + col_reach_s2;
+      chunk_reach_s3 <= larger(row_cycle_s2, close_wait_s2 + act_wait_s2) + col_reach_s2;
       turn_s3 <= turn_s2;
-      rfcpb_s3 <= rfcpb_s2;
+      refresh_s3 <= larger(rrefd_s2 + rfcpb_s2, rfcab_s2);
       rfcab_s3 <= rfcab_s2;
-      rrefd_s3 <= rrefd_s2;
       tick_clocks_s3 <= tick_clocks_s2;
     end
   end
 
   // STAGE 4: SERVICE TERMS
   reg [SPAN_W-1:0] pair_s4;  // one chunk of each direction with their turnarounds
-  reg [SPAN_W-1:0] tick_cost_s4;  // forced refresh of the bank, per tick
-  reg [SPAN_W-1:0] once_s4;  // fallback, unforced REFpb, self-refresh entry and quiesces
-  reg [SPAN_W-1:0] once_part_s4;
+  reg [SPAN_W-1:0] tick_cost_s4;  // forced refresh of the bank or the fallback, per tick
+  reg [SPAN_W-1:0] once_s4;  // self-refresh entry and quiesces
   reg window_fits_s4;
   reg [RSD_REFI_W-1:0] tick_clocks_s4;
 
@@ -258,14 +265,12 @@ module rsd_csr_age #(
       pair_s4 <= {SPAN_W{1'b0}};
       tick_cost_s4 <= {SPAN_W{1'b0}};
       once_s4 <= {SPAN_W{1'b0}};
-      once_part_s4 <= {SPAN_W{1'b0}};
       window_fits_s4 <= 1'b0;
       tick_clocks_s4 <= {RSD_REFI_W{1'b0}};
     end else begin
       pair_s4 <= read_cycle_s3 + write_cycle_s3 + (turn_s3 << 1);
-      tick_cost_s4 <= bank_free_s3 + rfcpb_s3 + WINDOW;
-      once_s4 <= bank_free_s3 + rfcab_s3 + WINDOW;
-      once_part_s4 <= rrefd_s3 + rfcab_s3 + FIXED_CLOCKS;
+      tick_cost_s4 <= bank_free_s3 + refresh_s3 + WINDOW;
+      once_s4 <= rfcab_s3 + FIXED_CLOCKS;
       window_fits_s4 <= chunk_reach_s3 <= REACH;
       tick_clocks_s4 <= tick_clocks_s3;
     end
@@ -290,8 +295,7 @@ module rsd_csr_age #(
       tick_clocks_s5 <= {SERVICE_W{1'b0}};
     end else begin
       rows_s5 <= {{(SERVICE_W - SPAN_W) {1'b0}}, chunk_cost} * DEPTH;
-      once_s5 <= {{(SERVICE_W - SPAN_W) {1'b0}}, once_s4} +
-          {{(SERVICE_W - SPAN_W) {1'b0}}, once_part_s4};
+      once_s5 <= {{(SERVICE_W - SPAN_W) {1'b0}}, once_s4};
       tick_cost_s5 <= {{(SERVICE_W - SPAN_W) {1'b0}}, tick_cost_s4};
       window_fits_s5 <= window_fits_s4;
       tick_clocks_s5 <= {{(SERVICE_W - RSD_REFI_W) {1'b0}}, tick_clocks_s4};

@@ -541,19 +541,21 @@ module tb_ctl;
     // same-group limits count at least as their other-group partners, tCCDL at least as one clock
     int span = rcd + 3 * most(ccdl, 2);
     int precharge = half(most(rp, 6));
+    // a REFpb of another bank can still come three clocks after the bank of the oldest urgent entry closes
+    int act_wait = most(precharge, half(rrefd) + 3);
     int read_open = half(most(ras, span + rtp));
     int write_open = half(most(ras, span + wr2pre));
     int row_floor = most(half(rc), half(most(most(rrdl, rrds), faw)));
-    int read_cycle = most(row_floor, read_open + precharge);
-    int write_cycle = most(row_floor, write_open + precharge);
+    int read_cycle = most(row_floor, read_open + act_wait);
+    int write_cycle = most(row_floor, write_open + act_wait);
     int turn = half(most(most(wr2rdl, wr2rds), rd2wr));
     int pair = read_cycle + write_cycle + 2 * turn;
     int bank_free = most(half(rc), most(read_open, write_open) + precharge);
-    int tick_cost = bank_free + half(rfcpb) + WINDOW;
-    int base = QUEUE_DEPTH * most(pair, 2 * WINDOW) + bank_free + half(rfcab) + WINDOW +
-        half(rrefd) + half(rfcab) + 1 + 2 * QUIESCE_CLOCKS;
+    // a forced REFpb of the bank or the all-bank fallback, whichever costs more, at every tick
+    int tick_cost = bank_free + most(half(rrefd) + half(rfcpb), half(rfcab)) + WINDOW;
+    int base = QUEUE_DEPTH * most(pair, 2 * WINDOW) + half(rfcab) + 1 + 2 * QUIESCE_CLOCKS;
     int interval = refi >> 3;
-    int reach = most(half(most(ras, most(rtp, wr2pre))) + precharge, half(rc)) + half(span);
+    int reach = most(half(most(ras, most(rtp, wr2pre))) + act_wait, half(rc)) + half(span);
     reach_ok = reach <= WINDOW_REACH;
     for (int ticks = 1; ticks <= 32; ticks++) begin
       if (base + tick_cost * ticks < interval * ticks) return base + tick_cost * ticks;
@@ -1883,23 +1885,31 @@ module tb_ctl;
   endtask
 
   // SERVICE TIME
-  // S worked by hand from the specification's formula for the default set and two programmed
-  // sets at both bench depths. Set A has tRFCpb 176 and tRFCab 320 slots. Set B has tRCD and tRP
-  // of 10, tRAS 22, tRC 32, WR to PRE 16, tRFCpb 120 and tREFI 2,400 slots. The terms in clocks,
-  // depth 32 (depth 8 differs in the row term only):
-  //   default: row cycles 19 and 24, turnaround 6, pair 55 below the window pair 64, row term
-  //            2,048 (512), once 533, tick 120 at 390, 10 ticks (4): S 3,781 (1,525)
-  //   A:       tick 144, once 573, 11 ticks (5): S 4,205 (1,805)
-  //   B:       row cycles 16 and 21, pair 49, row term 2,048 (512), tick 113 at 300, once 530,
-  //            14 ticks (6): S 4,160 (1,720)
+  // S worked by hand from the specification's formula for the default set and programmed sets at
+  // both bench depths. Set A has tRFCpb 176 and tRFCab 320 slots, and tXS 330. Set B
+  // has tRCD and tRP of 10, tRAS 22, tRC 32, WR to PRE 16, tRFCpb 120 and tREFI 2,400 slots. The
+  // terms in clocks, depth 32 (depth 8 differs in the row term and the tick count):
+  //   default: P 6, Q 7, row cycles 20 and 25, turnaround 6, pair 57 below the window pair 64,
+  //            row term 2,048 (512), once 333, tick 196 at 390, 13 ticks (5): S 4,929 (1,825)
+  //   A:       tick 216, once 353, 14 ticks (5): S 5,425 (1,945)
+  //   B:       P 5, Q 7, row cycles 18 and 23, pair 53, row term 2,048 (512), tick 193 at 300,
+  //            once 333, 23 ticks (8): S 6,820 (2,389)
   // Sets D and E program same-group limits below their other-group partners, which the registers
   // apply between every two banks. D has tRRDS 60 over tRRDL 2 and WR to RD 40 over 9 (other
   // group over same group). E has WR to RD 40 over 9, tRAS 10 and tCCDL 0, which counts as 2.
   //   D:       L 30, row cycles 30 and 30, turnaround 20, pair 100, row term 3,200 (800),
-  //            once 533, tick 120, 14 ticks (5): S 5,413 (1,933)
-  //   E:       row open 11 and 18, row cycles 18 and 24, turnaround 20, pair 82, row term
-  //            2,624 (656), once 533, tick 120, 12 ticks (5): S 4,597 (1,789)
-  // Set C has tRAS 40 and tRC 52, so a chunk needs 35 clocks of a 30-clock window reach.
+  //            once 333, tick 196, 19 ticks (6): S 7,257 (2,309)
+  //   E:       row open 11 and 18, row cycles 18 and 25, turnaround 20, pair 83, row term
+  //            2,656 (664), once 333, tick 196, 16 ticks (6): S 6,125 (2,173)
+  // Set F has tRREFD 194 slots, so Q is 100 and a chunk needs 122 clocks of the 30-clock window
+  // reach: row cycles 113 and 118, pair 243, tick 217, no tick count closes the sum at depth 32,
+  // and 14 ticks give S 5,315 at depth 8. Set G has tREFI 1,500 slots, an interval of 187 below the
+  // tick of 196, so refresh cannot keep up. Set J has tREFI 1,680 slots, an interval of 210, and no
+  // count of up to 32 ticks closes the sum at either depth. Sets H10 and H11 have tRREFD 10 and 11
+  // slots, which put the reach at 30 and 31 clocks with S unchanged.
+  // Set C has tRAS 40 and tRC 52, so a chunk needs 36 clocks of a 30-clock window reach.
+  localparam int SERVICE_NONE = 'h7fff_ffff;
+
   task automatic check_urgent(string what, int service);
     int unsigned expected = (service > m_age_cap) ? 0 : m_age_cap - service;
     clocks(SERVICE_SETTLE);
@@ -1924,12 +1934,24 @@ module tb_ctl;
                      expected));
   endtask
 
+  // One timing register programmed from reset, with the largest cap, and the bit read after INIT_START.
+  task automatic bound_after_init(string what, int index, int slots, bit expected);
+    reset_with_access();
+    set_timing(index, slots);
+    wr(R_AGE_CAP, 'h3fff);
+    init_complete_at = now;
+    start_init('h8);
+    wait_ready(3000);
+    expect_age_bound(what, expected);
+  endtask
+
   task automatic test_service();
-    int service_default = (QUEUE_DEPTH == 32) ? 3781 : 1525;
-    int service_a = (QUEUE_DEPTH == 32) ? 4205 : 1805;
-    int service_b = (QUEUE_DEPTH == 32) ? 4160 : 1720;
-    int service_d = (QUEUE_DEPTH == 32) ? 5413 : 1933;
-    int service_e = (QUEUE_DEPTH == 32) ? 4597 : 1789;
+    int service_default = (QUEUE_DEPTH == 32) ? 4929 : 1825;
+    int service_a = (QUEUE_DEPTH == 32) ? 5425 : 1945;
+    int service_b = (QUEUE_DEPTH == 32) ? 6820 : 2389;
+    int service_d = (QUEUE_DEPTH == 32) ? 7257 : 2309;
+    int service_e = (QUEUE_DEPTH == 32) ? 6125 : 2173;
+    int service_f = (QUEUE_DEPTH == 32) ? SERVICE_NONE : 5315;
     if (QUEUE_DEPTH != 32 && QUEUE_DEPTH != 8) fail("no hand-worked service time at this depth");
     reset_with_access();
     check_urgent("default set, default cap", service_default);
@@ -1969,6 +1991,18 @@ module tb_ctl;
     check_urgent("set E", service_e);
     foreach (TIMING_RESET[n]) set_timing(n, TIMING_RESET[n]);
 
+    set_timing(15, 194);
+    check_urgent("set F", service_f);
+    set_timing(15, TIMING_RESET[15]);
+    set_timing(19, 1500);
+    check_urgent("set G", SERVICE_NONE);
+    set_timing(19, 1680);
+    check_urgent("set J", SERVICE_NONE);
+    set_timing(19, TIMING_RESET[19]);
+    set_timing(15, 11);
+    check_urgent("set H11", service_default);
+    set_timing(15, TIMING_RESET[15]);
+
     // no bound from INIT_START on
     set_timing(2, 40);
     set_timing(3, 52);
@@ -1980,6 +2014,8 @@ module tb_ctl;
 
     init_to_ready();
     expect_age_bound("default set", service_default > 4096);
+    wr(R_AGE_CAP, 'h3fff);
+    expect_age_bound("default set, largest cap", 0);
     wr(R_UPDATE_INTERVAL, service_default - 1);
     expect_age_bound("UPDATE_INTERVAL below S", 1);
     wr(R_UPDATE_INTERVAL, service_default);
@@ -1991,6 +2027,13 @@ module tb_ctl;
     wr(R_AGE_CAP, service_default);
     check_urgent("AGE_CAP at S", service_default);
     expect_age_bound("AGE_CAP at S", 0);
+
+    // settings that give no bound once INIT_START is set, and one at the edge that gives one
+    bound_after_init("set F", 15, 194, 1);
+    bound_after_init("set G", 19, 1500, 1);
+    bound_after_init("set J", 19, 1680, 1);
+    bound_after_init("set H10", 15, 10, 0);
+    bound_after_init("set H11", 15, 11, 1);
   endtask
 
   task automatic test_random();
