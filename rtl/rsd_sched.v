@@ -193,6 +193,7 @@ module rsd_sched #(
   // ==========================================================================
 
   wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rd_issue_s1;
+  wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rd_pend_s1;
   wire [QUEUE_DEPTH*RSD_BANK_W-1:0] rd_bank_s1;
   wire [QUEUE_DEPTH*ROW_W-1:0] rd_row_s1;
   wire [QUEUE_DEPTH*RSD_CHUNK_W-1:0] rd_chunk_s1;
@@ -204,6 +205,7 @@ module rsd_sched #(
   wire [QUEUE_DEPTH-1:0] rd_keep_s1;
   wire [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rd_ahead_s1;
   wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] wr_issue_s1;
+  wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] wr_pend_s1;
   wire [QUEUE_DEPTH*RSD_BANK_W-1:0] wr_bank_s1;
   wire [QUEUE_DEPTH*ROW_W-1:0] wr_row_s1;
   wire [QUEUE_DEPTH*RSD_CHUNK_W-1:0] wr_chunk_s1;
@@ -218,6 +220,10 @@ module rsd_sched #(
   wire [RSD_BANK_W-1:0] idle_bank_s1;
 
   wire urgent_row_s1;
+  wire rd_first_act_s1;
+  wire [RSD_BANK_W-1:0] rd_first_bank_s1;
+  wire wr_first_act_s1;
+  wire [RSD_BANK_W-1:0] wr_first_bank_s1;
   reg write_mode_q;
 
   rsd_sched_state #(
@@ -254,6 +260,7 @@ module rsd_sched #(
       .port_rd_mask(port_rd_mask),
       .port_wr_mask(port_wr_mask),
       .rd_issue_s1(rd_issue_s1),
+      .rd_pend_s1(rd_pend_s1),
       .rd_bank_s1(rd_bank_s1),
       .rd_row_s1(rd_row_s1),
       .rd_chunk_s1(rd_chunk_s1),
@@ -265,6 +272,7 @@ module rsd_sched #(
       .rd_keep_s1(rd_keep_s1),
       .rd_ahead_s1(rd_ahead_s1),
       .wr_issue_s1(wr_issue_s1),
+      .wr_pend_s1(wr_pend_s1),
       .wr_bank_s1(wr_bank_s1),
       .wr_row_s1(wr_row_s1),
       .wr_chunk_s1(wr_chunk_s1),
@@ -277,7 +285,11 @@ module rsd_sched #(
       .wr_ahead_s1(wr_ahead_s1),
       .idle_valid_s1(idle_valid_s1),
       .idle_bank_s1(idle_bank_s1),
-      .urgent_row_s1(urgent_row_s1)
+      .urgent_row_s1(urgent_row_s1),
+      .rd_first_act_s1(rd_first_act_s1),
+      .rd_first_bank_s1(rd_first_bank_s1),
+      .wr_first_act_s1(wr_first_act_s1),
+      .wr_first_bank_s1(wr_first_bank_s1)
   );
 
   // ==========================================================================
@@ -357,6 +369,7 @@ module rsd_sched #(
   wire cand_write_s2;
   wire [NUM_CANDS*ENTRY_W-1:0] cand_entry_s2;
   wire [NUM_CANDS*RSD_CHUNK_COLS-1:0] cand_mask_s2;
+  wire [NUM_CANDS*RSD_CHUNK_COLS-1:0] cand_pend_s2;
   wire [NUM_CANDS*RSD_BANK_W-1:0] cand_bank_s2;
   wire [NUM_CANDS*RSD_CHUNK_W-1:0] cand_chunk_s2;
   wire [NUM_CANDS-1:0] cand_urgent_s2;
@@ -379,6 +392,7 @@ module rsd_sched #(
       .rst_n(rst_n),
       .write_mode(write_mode_q),
       .rd_issue_s1(rd_issue_s1),
+      .rd_pend_s1(rd_pend_s1),
       .rd_bank_s1(rd_bank_s1),
       .rd_row_s1(rd_row_s1),
       .rd_chunk_s1(rd_chunk_s1),
@@ -389,6 +403,7 @@ module rsd_sched #(
       .rd_keep_s1(rd_keep_s1),
       .rd_ahead_s1(rd_ahead_s1),
       .wr_issue_s1(wr_issue_s1),
+      .wr_pend_s1(wr_pend_s1),
       .wr_bank_s1(wr_bank_s1),
       .wr_row_s1(wr_row_s1),
       .wr_chunk_s1(wr_chunk_s1),
@@ -404,6 +419,7 @@ module rsd_sched #(
       .cand_write_s2(cand_write_s2),
       .cand_entry_s2(cand_entry_s2),
       .cand_mask_s2(cand_mask_s2),
+      .cand_pend_s2(cand_pend_s2),
       .cand_bank_s2(cand_bank_s2),
       .cand_chunk_s2(cand_chunk_s2),
       .cand_urgent_s2(cand_urgent_s2),
@@ -447,6 +463,10 @@ module rsd_sched #(
       .init_req_mr(init_req_mr),
       .init_req_value(init_req_value),
       .urgent_row_s1(urgent_row_s1),
+      .rd_first_act_s1(rd_first_act_s1),
+      .rd_first_bank_s1(rd_first_bank_s1),
+      .wr_first_act_s1(wr_first_act_s1),
+      .wr_first_bank_s1(wr_first_bank_s1),
       .bk_open(bk_open),
       .bk_act_ok(bk_act_ok),
       .bk_pre_ok(bk_pre_ok),
@@ -498,6 +518,7 @@ module rsd_sched #(
       .cand_write_s2(cand_write_s2),
       .cand_entry_s2(cand_entry_s2),
       .cand_mask_s2(cand_mask_s2),
+      .cand_pend_s2(cand_pend_s2),
       .cand_bank_s2(cand_bank_s2),
       .cand_chunk_s2(cand_chunk_s2),
       .cand_urgent_s2(cand_urgent_s2),

@@ -17,6 +17,7 @@ module rsd_sched_col #(
     cand_write_s2,
     cand_entry_s2,
     cand_mask_s2,
+    cand_pend_s2,
     cand_bank_s2,
     cand_chunk_s2,
     cand_urgent_s2,
@@ -70,6 +71,7 @@ module rsd_sched_col #(
   input wire cand_write_s2;
   input wire [NUM_CANDS*ENTRY_W-1:0] cand_entry_s2;
   input wire [NUM_CANDS*RSD_CHUNK_COLS-1:0] cand_mask_s2;
+  input wire [NUM_CANDS*RSD_CHUNK_COLS-1:0] cand_pend_s2;  // columns still to issue
   input wire [NUM_CANDS*RSD_BANK_W-1:0] cand_bank_s2;
   input wire [NUM_CANDS*RSD_CHUNK_W-1:0] cand_chunk_s2;
   input wire [NUM_CANDS-1:0] cand_urgent_s2;
@@ -138,10 +140,11 @@ module rsd_sched_col #(
   // last three clocks is masked, or a WR would issue twice.
   reg [NUM_CANDS*RSD_CHUNK_COLS-1:0] cand_live;
   reg [NUM_CANDS*RSD_CHUNK_COLS-1:0] cand_first;  // lowest live column, one-hot
-  reg [NUM_CANDS-1:0] cand_many;  // two or more live columns
+  reg [NUM_CANDS-1:0] cand_last;  // the lowest live column leaves nothing pending
   reg [ENTRY_W-1:0] cand_entry;
   reg [RSD_CHUNK_COLS-1:0] stale_mask;
   reg [RSD_CHUNK_COLS-1:0] live;
+  reg [RSD_CHUNK_COLS-1:0] first;
   integer cand;
   integer past;
 
@@ -156,9 +159,10 @@ module rsd_sched_col #(
         end
       end
       live = cand_mask_s2[cand*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] & ~stale_mask & ~rq_hold_pos;
+      first = live & ~(live - 1'b1);
       cand_live[cand*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] = live;
-      cand_first[cand*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] = live & ~(live - 1'b1);
-      cand_many[cand] = |(live & (live - 1'b1));
+      cand_first[cand*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] = first;
+      cand_last[cand] = ~|(cand_pend_s2[cand*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] & ~stale_mask & ~first);
     end
   end
 
@@ -187,7 +191,7 @@ module rsd_sched_col #(
       end
       cand_streamed[hint_cand] = bank_local_q[hint_bank] | bank_walk_q[hint_bank] | port_streamed;
       cand_walked[hint_cand] = hint_last & cand_streamed[hint_cand];
-      cand_close[hint_cand] = ~cand_keep_s2[hint_cand] & ~cand_many[hint_cand] &
+      cand_close[hint_cand] = ~cand_keep_s2[hint_cand] & cand_last[hint_cand] &
           ~(cand_streamed[hint_cand] & ~hint_last);
     end
   end
@@ -351,6 +355,7 @@ module rsd_sched_col #(
   wire [RSD_NUM_SLOTS*RSD_BANK_W-1:0] grant_bank;
   wire [RSD_NUM_SLOTS*RSD_CHUNK_W-1:0] grant_chunk;
   wire [RSD_NUM_SLOTS-1:0] grant_close;
+  wire [RSD_NUM_SLOTS-1:0] grant_last;
   wire [RSD_NUM_SLOTS-1:0] grant_keep;
   wire [RSD_NUM_SLOTS-1:0] grant_walked;
   wire [RSD_NUM_SLOTS*RSD_POS_W-1:0] grant_pos;
@@ -385,13 +390,14 @@ module rsd_sched_col #(
   assign grant_pos = {pos1, pos0};
 
   // Candidate fields, packed per candidate for the one-hot selects
-  localparam integer PACK_W = ENTRY_W + RSD_BANK_W + RSD_CHUNK_W + 3;
+  localparam integer PACK_W = ENTRY_W + RSD_BANK_W + RSD_CHUNK_W + 4;
   wire [NUM_CANDS*PACK_W-1:0] cand_pack;
 
   genvar gpack;
   generate
     for (gpack = 0; gpack < NUM_CANDS; gpack = gpack + 1) begin : g_pack
       assign cand_pack[gpack*PACK_W+:PACK_W] = {
+        cand_last[gpack],
         cand_walked[gpack],
         cand_keep_s2[gpack],
         cand_close[gpack],
@@ -409,6 +415,7 @@ module rsd_sched_col #(
           .select(grant_pick[slot*NUM_CANDS+:NUM_CANDS]),
           .data(cand_pack),
           .result({
+            grant_last[slot],
             grant_walked[slot],
             grant_keep[slot],
             grant_close[slot],
@@ -420,11 +427,13 @@ module rsd_sched_col #(
     end
   endgenerate
 
+  // Closed page, and the unused code 3, precharge after the last column of each entry unless another
+  // entry hits the row, which would otherwise lose the row it was counted to get once.
   always @* begin
     case (cfg_row_policy)
       RSD_POLICY_OPEN: grant_ap = {RSD_NUM_SLOTS{1'b0}};
       RSD_POLICY_ADAPTIVE: grant_ap = grant_close;
-      default: grant_ap = {RSD_NUM_SLOTS{1'b1}};
+      default: grant_ap = grant_last & ~grant_keep;
     endcase
   end
 

@@ -7,6 +7,7 @@ module rsd_sched_pick #(
     rst_n,
     write_mode,
     rd_issue_s1,
+    rd_pend_s1,
     rd_bank_s1,
     rd_row_s1,
     rd_chunk_s1,
@@ -17,6 +18,7 @@ module rsd_sched_pick #(
     rd_keep_s1,
     rd_ahead_s1,
     wr_issue_s1,
+    wr_pend_s1,
     wr_bank_s1,
     wr_row_s1,
     wr_chunk_s1,
@@ -32,6 +34,7 @@ module rsd_sched_pick #(
     cand_write_s2,
     cand_entry_s2,
     cand_mask_s2,
+    cand_pend_s2,
     cand_bank_s2,
     cand_chunk_s2,
     cand_urgent_s2,
@@ -55,7 +58,7 @@ module rsd_sched_pick #(
   localparam integer NUM_CANDS = NUM_GROUPS * NUM_RANKS;
   localparam integer NUM_ROW_CANDS = NUM_GROUPS;  // one per bank group
   localparam integer GROUP_W = RSD_BG_W;
-  localparam integer COL_PACK_W = ENTRY_W + RSD_CHUNK_COLS + RSD_BANK_W + RSD_CHUNK_W + 2;
+  localparam integer COL_PACK_W = ENTRY_W + 2 * RSD_CHUNK_COLS + RSD_BANK_W + RSD_CHUNK_W + 2;
   localparam integer ROW_PACK_W = 1 + RSD_BANK_W + ROW_W + 1;
 
   // Column candidate fields, low to high
@@ -65,6 +68,7 @@ module rsd_sched_pick #(
   localparam integer CP_CHUNK = CP_BANK + RSD_BANK_W;
   localparam integer CP_URGENT = CP_CHUNK + RSD_CHUNK_W;
   localparam integer CP_KEEP = CP_URGENT + 1;
+  localparam integer CP_PEND = CP_KEEP + 1;
 
   // Row candidate fields, low to high
   localparam integer RP_ACT = 0;
@@ -78,6 +82,7 @@ module rsd_sched_pick #(
 
   // READ ENTRIES FROM STAGE 1
   input wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rd_issue_s1;
+  input wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rd_pend_s1;
   input wire [QUEUE_DEPTH*RSD_BANK_W-1:0] rd_bank_s1;
   input wire [QUEUE_DEPTH*ROW_W-1:0] rd_row_s1;
   input wire [QUEUE_DEPTH*RSD_CHUNK_W-1:0] rd_chunk_s1;
@@ -90,6 +95,7 @@ module rsd_sched_pick #(
 
   // WRITE ENTRIES FROM STAGE 1
   input wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] wr_issue_s1;
+  input wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] wr_pend_s1;
   input wire [QUEUE_DEPTH*RSD_BANK_W-1:0] wr_bank_s1;
   input wire [QUEUE_DEPTH*ROW_W-1:0] wr_row_s1;
   input wire [QUEUE_DEPTH*RSD_CHUNK_W-1:0] wr_chunk_s1;
@@ -109,6 +115,7 @@ module rsd_sched_pick #(
   output reg cand_write_s2;
   output reg [NUM_CANDS*ENTRY_W-1:0] cand_entry_s2;
   output reg [NUM_CANDS*RSD_CHUNK_COLS-1:0] cand_mask_s2;  // issuable columns
+  output reg [NUM_CANDS*RSD_CHUNK_COLS-1:0] cand_pend_s2;  // columns still to issue
   output reg [NUM_CANDS*RSD_BANK_W-1:0] cand_bank_s2;
   output reg [NUM_CANDS*RSD_CHUNK_W-1:0] cand_chunk_s2;
   output reg [NUM_CANDS-1:0] cand_urgent_s2;
@@ -150,6 +157,7 @@ module rsd_sched_pick #(
           (|wr_issue_s1[gentry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS]);
 
       assign rd_col_pack[gentry*COL_PACK_W+:COL_PACK_W] = {
+        rd_pend_s1[gentry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS],
         rd_keep_s1[gentry],
         rd_urgent_s1[gentry],
         rd_chunk_s1[gentry*RSD_CHUNK_W+:RSD_CHUNK_W],
@@ -158,6 +166,7 @@ module rsd_sched_pick #(
         NUMBER
       };
       assign wr_col_pack[gentry*COL_PACK_W+:COL_PACK_W] = {
+        wr_pend_s1[gentry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS],
         wr_keep_s1[gentry],
         wr_urgent_s1[gentry],
         wr_chunk_s1[gentry*RSD_CHUNK_W+:RSD_CHUNK_W],
@@ -458,6 +467,7 @@ module rsd_sched_pick #(
   // UNPACKED FIELDS
   wire [NUM_CANDS*ENTRY_W-1:0] cand_entry_d;
   wire [NUM_CANDS*RSD_CHUNK_COLS-1:0] cand_mask_d;
+  wire [NUM_CANDS*RSD_CHUNK_COLS-1:0] cand_pend_d;
   wire [NUM_CANDS*RSD_BANK_W-1:0] cand_bank_d;
   wire [NUM_CANDS*RSD_CHUNK_W-1:0] cand_chunk_d;
   wire [NUM_CANDS-1:0] cand_urgent_d;
@@ -480,6 +490,8 @@ module rsd_sched_pick #(
           cand_pack_d[cand*COL_PACK_W+CP_CHUNK+:RSD_CHUNK_W];
       assign cand_urgent_d[cand] = cand_pack_d[cand*COL_PACK_W+CP_URGENT];
       assign cand_keep_d[cand] = cand_pack_d[cand*COL_PACK_W+CP_KEEP];
+      assign cand_pend_d[cand*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] =
+          cand_pack_d[cand*COL_PACK_W+CP_PEND+:RSD_CHUNK_COLS];
     end
     for (row_cand = 0; row_cand < NUM_ROW_CANDS; row_cand = row_cand + 1) begin : g_row_fields
       assign row_act_d[row_cand] = row_pack_d[row_cand*ROW_PACK_W+RP_ACT];
@@ -497,6 +509,7 @@ module rsd_sched_pick #(
       cand_write_s2        <= 1'b0;
       cand_entry_s2        <= {(NUM_CANDS * ENTRY_W) {1'b0}};
       cand_mask_s2         <= {(NUM_CANDS * RSD_CHUNK_COLS) {1'b0}};
+      cand_pend_s2         <= {(NUM_CANDS * RSD_CHUNK_COLS) {1'b0}};
       cand_bank_s2         <= {(NUM_CANDS * RSD_BANK_W) {1'b0}};
       cand_chunk_s2        <= {(NUM_CANDS * RSD_CHUNK_W) {1'b0}};
       cand_urgent_s2       <= {NUM_CANDS{1'b0}};
@@ -515,6 +528,7 @@ module rsd_sched_pick #(
       cand_write_s2        <= write_mode;
       cand_entry_s2        <= cand_entry_d;
       cand_mask_s2         <= cand_mask_d;
+      cand_pend_s2         <= cand_pend_d;
       cand_bank_s2         <= cand_bank_d;
       cand_chunk_s2        <= cand_chunk_d;
       cand_urgent_s2       <= cand_urgent_d;

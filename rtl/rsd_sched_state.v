@@ -33,6 +33,7 @@ module rsd_sched_state #(
     port_rd_mask,
     port_wr_mask,
     rd_issue_s1,
+    rd_pend_s1,
     rd_bank_s1,
     rd_row_s1,
     rd_chunk_s1,
@@ -44,6 +45,7 @@ module rsd_sched_state #(
     rd_keep_s1,
     rd_ahead_s1,
     wr_issue_s1,
+    wr_pend_s1,
     wr_bank_s1,
     wr_row_s1,
     wr_chunk_s1,
@@ -56,7 +58,11 @@ module rsd_sched_state #(
     wr_ahead_s1,
     idle_valid_s1,
     idle_bank_s1,
-    urgent_row_s1
+    urgent_row_s1,
+    rd_first_act_s1,
+    rd_first_bank_s1,
+    wr_first_act_s1,
+    wr_first_bank_s1
 );
 
   `include "rsd_defs.vh"
@@ -100,6 +106,7 @@ module rsd_sched_state #(
 
   // READ ENTRIES
   output reg [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rd_issue_s1;
+  output reg [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rd_pend_s1;  // columns not yet on the port
   output reg [QUEUE_DEPTH*RSD_BANK_W-1:0] rd_bank_s1;
   output reg [QUEUE_DEPTH*ROW_W-1:0] rd_row_s1;
   output reg [QUEUE_DEPTH*RSD_CHUNK_W-1:0] rd_chunk_s1;
@@ -113,6 +120,7 @@ module rsd_sched_state #(
 
   // WRITE ENTRIES
   output reg [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] wr_issue_s1;
+  output reg [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] wr_pend_s1;
   output reg [QUEUE_DEPTH*RSD_BANK_W-1:0] wr_bank_s1;
   output reg [QUEUE_DEPTH*ROW_W-1:0] wr_row_s1;
   output reg [QUEUE_DEPTH*RSD_CHUNK_W-1:0] wr_chunk_s1;
@@ -131,6 +139,12 @@ module rsd_sched_state #(
   // URGENT ROW COMMAND
   output reg urgent_row_s1;  // an urgent entry needs an ACT or a PRE
 
+  // OLDEST URGENT ENTRY OF EACH DIRECTION
+  output reg rd_first_act_s1;  // needs an ACT to a closed bank
+  output reg [RSD_BANK_W-1:0] rd_first_bank_s1;
+  output reg wr_first_act_s1;
+  output reg [RSD_BANK_W-1:0] wr_first_bank_s1;
+
   // BANK FLAGS OVER ALL BANK CODES
   wire [NUM_CODES-1:0] open_pad;
   wire [NUM_CODES-1:0] idle_pad;
@@ -143,12 +157,16 @@ module rsd_sched_state #(
   // Issuable entries
   wire [QUEUE_DEPTH-1:0] rd_issue_any;
   wire [QUEUE_DEPTH-1:0] wr_issue_any;
+  wire [QUEUE_DEPTH-1:0] rd_pend_any;
+  wire [QUEUE_DEPTH-1:0] wr_pend_any;
 
   genvar gentry;
   generate
     for (gentry = 0; gentry < QUEUE_DEPTH; gentry = gentry + 1) begin : g_issue_any
       assign rd_issue_any[gentry] = |rq_rd_issue[gentry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS];
       assign wr_issue_any[gentry] = |rq_wr_issue[gentry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS];
+      assign rd_pend_any[gentry]  = |rq_rd_pend[gentry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS];
+      assign wr_pend_any[gentry]  = |rq_wr_pend[gentry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS];
     end
   endgenerate
 
@@ -158,7 +176,8 @@ module rsd_sched_state #(
   reg [NUM_CODES-1:0] bank_rd_any;  // an issuable read waits
   reg [NUM_CODES-1:0] bank_wr_any;
   reg [NUM_CODES-1:0] bank_urgent;  // an issuable urgent entry waits
-  reg [NUM_CODES-1:0] bank_urgent_hit;
+  reg [NUM_CODES-1:0] bank_rd_urgent_hit;
+  reg [NUM_CODES-1:0] bank_wr_urgent_hit;
   reg [NUM_CODES-1:0] bank_urgent_miss;  // an issuable urgent entry needs another row
   integer entry;
 
@@ -168,7 +187,8 @@ module rsd_sched_state #(
     bank_rd_any = {NUM_CODES{1'b0}};
     bank_wr_any = {NUM_CODES{1'b0}};
     bank_urgent = {NUM_CODES{1'b0}};
-    bank_urgent_hit = {NUM_CODES{1'b0}};
+    bank_rd_urgent_hit = {NUM_CODES{1'b0}};
+    bank_wr_urgent_hit = {NUM_CODES{1'b0}};
     bank_urgent_miss = {NUM_CODES{1'b0}};
     for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
       if (rd_issue_any[entry] && rq_rd_hit[entry]) begin
@@ -190,10 +210,10 @@ module rsd_sched_state #(
         bank_urgent[rq_wr_bank[entry*RSD_BANK_W+:RSD_BANK_W]] = 1'b1;
       end
       if (rd_issue_any[entry] && rq_rd_urgent[entry] && rq_rd_hit[entry]) begin
-        bank_urgent_hit[rq_rd_bank[entry*RSD_BANK_W+:RSD_BANK_W]] = 1'b1;
+        bank_rd_urgent_hit[rq_rd_bank[entry*RSD_BANK_W+:RSD_BANK_W]] = 1'b1;
       end
       if (wr_issue_any[entry] && rq_wr_urgent[entry] && rq_wr_hit[entry]) begin
-        bank_urgent_hit[rq_wr_bank[entry*RSD_BANK_W+:RSD_BANK_W]] = 1'b1;
+        bank_wr_urgent_hit[rq_wr_bank[entry*RSD_BANK_W+:RSD_BANK_W]] = 1'b1;
       end
       if (rd_issue_any[entry] && rq_rd_urgent[entry] && !rq_rd_hit[entry]) begin
         bank_urgent_miss[rq_rd_bank[entry*RSD_BANK_W+:RSD_BANK_W]] = 1'b1;
@@ -263,67 +283,6 @@ module rsd_sched_state #(
     end
   end
 
-  // Per-entry row needs and column readiness
-  // A non-urgent entry opens no row in a bank where an urgent entry waits. An
-  // urgent entry may close a row that still has hits, unless one of them is urgent.
-  // Columns of non-urgent entries stay off a bank whose urgent entry needs a PRE, because a
-  // row-hit stream would otherwise push tRTP or write recovery out for as long as it lasts.
-  // An ACT candidate needs only its own bank closed and ready. tRRD, tFAW and tRREFD are left
-  // to the recheck in stage 3, because a filter here would hold every ACT candidate back for
-  // two clocks after each of those windows ends.
-  // Hits of the other direction do not keep a row open against a miss of the current mode.
-  // A row held only by queued writes would otherwise stall the reads of another row in that
-  // bank until the next write drain, and their AXI IDs behind them. For the same reason the
-  // other direction opens no row in a bank where the current mode has entries waiting.
-  reg [QUEUE_DEPTH-1:0] rd_act_d;
-  reg [QUEUE_DEPTH-1:0] rd_pre_d;
-  reg [QUEUE_DEPTH-1:0] rd_alive_d;
-  reg [QUEUE_DEPTH-1:0] rd_keep_d;
-  reg [QUEUE_DEPTH-1:0] wr_act_d;
-  reg [QUEUE_DEPTH-1:0] wr_pre_d;
-  reg [QUEUE_DEPTH-1:0] wr_alive_d;
-  reg [QUEUE_DEPTH-1:0] wr_keep_d;
-  reg [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rd_col_hold_d;
-  reg [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] wr_col_hold_d;
-  reg [RSD_BANK_W-1:0] rd_code;
-  reg [RSD_BANK_W-1:0] wr_code;
-  integer entry_index;
-
-  always @* begin
-    for (entry_index = 0; entry_index < QUEUE_DEPTH; entry_index = entry_index + 1) begin
-      rd_code = rq_rd_bank[entry_index*RSD_BANK_W+:RSD_BANK_W];
-      wr_code = rq_wr_bank[entry_index*RSD_BANK_W+:RSD_BANK_W];
-
-      rd_act_d[entry_index] = rd_issue_any[entry_index] & idle_pad[rd_code] &
-          (rq_rd_urgent[entry_index] | (~bank_urgent[rd_code] &
-          ~(bank_wr_any[rd_code] & write_mode)));
-      rd_pre_d[entry_index] = rd_issue_any[entry_index] & open_pad[rd_code] & ~rq_rd_hit[entry_index] &
-          pre_ok_pad[rd_code] & (rq_rd_urgent[entry_index] ? ~bank_urgent_hit[rd_code] :
-          ~(bank_rd_hit[rd_code] | (bank_wr_hit[rd_code] & write_mode)));
-      rd_alive_d[entry_index] = rd_issue_any[entry_index] &
-          (rq_rd_hit[entry_index] | ~bank_wr_hit[rd_code] | ~write_mode);
-      rd_keep_d[entry_index] = bank_keep[rd_code];
-      rd_col_hold_d[entry_index*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] = {RSD_CHUNK_COLS{
-          ~rq_rd_urgent[entry_index] & bank_urgent_miss[rd_code] & open_pad[rd_code]}};
-
-      wr_act_d[entry_index] = wr_issue_any[entry_index] & idle_pad[wr_code] &
-          (rq_wr_urgent[entry_index] | (~bank_urgent[wr_code] &
-          ~(bank_rd_any[wr_code] & ~write_mode)));
-      wr_pre_d[entry_index] = wr_issue_any[entry_index] & open_pad[wr_code] & ~rq_wr_hit[entry_index] &
-          pre_ok_pad[wr_code] & (rq_wr_urgent[entry_index] ? ~bank_urgent_hit[wr_code] :
-          ~(bank_wr_hit[wr_code] | (bank_rd_hit[wr_code] & ~write_mode)));
-      wr_alive_d[entry_index] = wr_issue_any[entry_index] &
-          (rq_wr_hit[entry_index] | ~bank_rd_hit[wr_code] | write_mode);
-      wr_keep_d[entry_index] = bank_keep[wr_code];
-      wr_col_hold_d[entry_index*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] = {RSD_CHUNK_COLS{
-          ~rq_wr_urgent[entry_index] & bank_urgent_miss[wr_code] & open_pad[wr_code]}};
-    end
-  end
-
-  // Unforced refresh waits while an urgent entry needs a row command, because every REFpb
-  // restarts tRREFD for the ACT that the urgent entry waits for.
-  wire urgent_row_d = |bank_urgent_miss;
-
   // Priority matrices
   // Urgent entries go first, then RMW reads, then age. Bit [i*QUEUE_DEPTH+j]
   // set means entry j goes before entry i.
@@ -354,62 +313,218 @@ module rsd_sched_state #(
     end
   end
 
+  // Urgent entries ranked ahead of each entry on its bank
+  // A hit still counts while its columns wait for a hazard or a fill, which always
+  // concern the same row, so the row of the oldest urgent entry is never closed under it.
+  reg [QUEUE_DEPTH-1:0] rd_older_hit;
+  reg [QUEUE_DEPTH-1:0] rd_older_miss;
+  reg [QUEUE_DEPTH-1:0] rd_first;  // oldest urgent entry with a column that may issue
+  reg [QUEUE_DEPTH-1:0] wr_older_hit;
+  reg [QUEUE_DEPTH-1:0] wr_older_miss;
+  reg [QUEUE_DEPTH-1:0] wr_first;
+  reg rd_same_bank;
+  reg wr_same_bank;
+  integer own_entry;
+  integer other_entry;
+
+  always @* begin
+    for (own_entry = 0; own_entry < QUEUE_DEPTH; own_entry = own_entry + 1) begin
+      rd_older_hit[own_entry] = 1'b0;
+      rd_older_miss[own_entry] = 1'b0;
+      rd_first[own_entry] = rq_rd_urgent[own_entry] & rd_issue_any[own_entry];
+      wr_older_hit[own_entry] = 1'b0;
+      wr_older_miss[own_entry] = 1'b0;
+      wr_first[own_entry] = rq_wr_urgent[own_entry] & wr_issue_any[own_entry];
+      for (other_entry = 0; other_entry < QUEUE_DEPTH; other_entry = other_entry + 1) begin
+        rd_same_bank = rq_rd_bank[own_entry*RSD_BANK_W+:RSD_BANK_W] ==
+            rq_rd_bank[other_entry*RSD_BANK_W+:RSD_BANK_W];
+        wr_same_bank = rq_wr_bank[own_entry*RSD_BANK_W+:RSD_BANK_W] ==
+            rq_wr_bank[other_entry*RSD_BANK_W+:RSD_BANK_W];
+        if (rd_ahead_d[own_entry*QUEUE_DEPTH+other_entry] && rq_rd_urgent[other_entry]) begin
+          if (rd_same_bank && rq_rd_hit[other_entry] && rd_pend_any[other_entry]) begin
+            rd_older_hit[own_entry] = 1'b1;
+          end
+          if (rd_same_bank && !rq_rd_hit[other_entry] && rd_issue_any[other_entry]) begin
+            rd_older_miss[own_entry] = 1'b1;
+          end
+          if (rd_issue_any[other_entry]) begin
+            rd_first[own_entry] = 1'b0;
+          end
+        end
+        if (wr_ahead_d[own_entry*QUEUE_DEPTH+other_entry] && rq_wr_urgent[other_entry]) begin
+          if (wr_same_bank && rq_wr_hit[other_entry] && wr_pend_any[other_entry]) begin
+            wr_older_hit[own_entry] = 1'b1;
+          end
+          if (wr_same_bank && !rq_wr_hit[other_entry] && wr_issue_any[other_entry]) begin
+            wr_older_miss[own_entry] = 1'b1;
+          end
+          if (wr_issue_any[other_entry]) begin
+            wr_first[own_entry] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Oldest urgent entry waiting for an ACT
+  reg rd_first_act_d;
+  reg [RSD_BANK_W-1:0] rd_first_bank_d;
+  reg wr_first_act_d;
+  reg [RSD_BANK_W-1:0] wr_first_bank_d;
+  integer first_entry;
+
+  always @* begin
+    rd_first_act_d  = 1'b0;
+    rd_first_bank_d = {RSD_BANK_W{1'b0}};
+    wr_first_act_d  = 1'b0;
+    wr_first_bank_d = {RSD_BANK_W{1'b0}};
+    for (first_entry = 0; first_entry < QUEUE_DEPTH; first_entry = first_entry + 1) begin
+      if (rd_first[first_entry] && !open_pad[rq_rd_bank[first_entry*RSD_BANK_W+:RSD_BANK_W]]) begin
+        rd_first_act_d  = 1'b1;
+        rd_first_bank_d = rq_rd_bank[first_entry*RSD_BANK_W+:RSD_BANK_W];
+      end
+      if (wr_first[first_entry] && !open_pad[rq_wr_bank[first_entry*RSD_BANK_W+:RSD_BANK_W]]) begin
+        wr_first_act_d  = 1'b1;
+        wr_first_bank_d = rq_wr_bank[first_entry*RSD_BANK_W+:RSD_BANK_W];
+      end
+    end
+  end
+
+  // Per-entry row needs and column readiness
+  // A non-urgent entry opens no row in a bank where an urgent entry waits. An urgent entry may
+  // close a row that still has hits, unless an older urgent entry of its direction hits it, or an
+  // urgent entry of the other direction hits it while the mode serves that direction.
+  // Columns of non-urgent entries, and of urgent entries ranked behind an urgent miss of their
+  // direction, stay off a bank whose urgent entry needs a PRE, because a row-hit stream would
+  // otherwise push tRTP or write recovery out for as long as it lasts.
+  // An ACT candidate needs only its own bank closed and ready. tRRD, tFAW and tRREFD are left
+  // to the recheck in stage 3, because a filter here would hold every ACT candidate back for
+  // two clocks after each of those windows ends.
+  // Hits of the other direction do not keep a row open against a miss of the current mode.
+  // A row held only by queued writes would otherwise stall the reads of another row in that
+  // bank until the next write drain, and their AXI IDs behind them. For the same reason the
+  // other direction opens no row in a bank where the current mode has entries waiting.
+  reg [QUEUE_DEPTH-1:0] rd_act_d;
+  reg [QUEUE_DEPTH-1:0] rd_pre_d;
+  reg [QUEUE_DEPTH-1:0] rd_alive_d;
+  reg [QUEUE_DEPTH-1:0] rd_keep_d;
+  reg [QUEUE_DEPTH-1:0] wr_act_d;
+  reg [QUEUE_DEPTH-1:0] wr_pre_d;
+  reg [QUEUE_DEPTH-1:0] wr_alive_d;
+  reg [QUEUE_DEPTH-1:0] wr_keep_d;
+  reg [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rd_col_hold_d;
+  reg [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] wr_col_hold_d;
+  reg [RSD_BANK_W-1:0] rd_code;
+  reg [RSD_BANK_W-1:0] wr_code;
+  integer entry_index;
+
+  always @* begin
+    for (entry_index = 0; entry_index < QUEUE_DEPTH; entry_index = entry_index + 1) begin
+      rd_code = rq_rd_bank[entry_index*RSD_BANK_W+:RSD_BANK_W];
+      wr_code = rq_wr_bank[entry_index*RSD_BANK_W+:RSD_BANK_W];
+
+      rd_act_d[entry_index] = rd_issue_any[entry_index] & idle_pad[rd_code] &
+          (rq_rd_urgent[entry_index] | (~bank_urgent[rd_code] &
+          ~(bank_wr_any[rd_code] & write_mode)));
+      rd_pre_d[entry_index] = rd_issue_any[entry_index] & open_pad[rd_code] & ~rq_rd_hit[entry_index] &
+          pre_ok_pad[rd_code] & (rq_rd_urgent[entry_index] ?
+          ~(rd_older_hit[entry_index] | (bank_wr_urgent_hit[rd_code] & write_mode)) :
+          ~(bank_rd_hit[rd_code] | (bank_wr_hit[rd_code] & write_mode)));
+      rd_alive_d[entry_index] = rd_issue_any[entry_index] &
+          (rq_rd_hit[entry_index] | ~bank_wr_hit[rd_code] | ~write_mode);
+      rd_keep_d[entry_index] = bank_keep[rd_code];
+      rd_col_hold_d[entry_index*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] = {RSD_CHUNK_COLS{
+          open_pad[rd_code] &
+          (rq_rd_urgent[entry_index] ? rd_older_miss[entry_index] : bank_urgent_miss[rd_code])}};
+
+      wr_act_d[entry_index] = wr_issue_any[entry_index] & idle_pad[wr_code] &
+          (rq_wr_urgent[entry_index] | (~bank_urgent[wr_code] &
+          ~(bank_rd_any[wr_code] & ~write_mode)));
+      wr_pre_d[entry_index] = wr_issue_any[entry_index] & open_pad[wr_code] & ~rq_wr_hit[entry_index] &
+          pre_ok_pad[wr_code] & (rq_wr_urgent[entry_index] ?
+          ~(wr_older_hit[entry_index] | (bank_rd_urgent_hit[wr_code] & ~write_mode)) :
+          ~(bank_wr_hit[wr_code] | (bank_rd_hit[wr_code] & ~write_mode)));
+      wr_alive_d[entry_index] = wr_issue_any[entry_index] &
+          (rq_wr_hit[entry_index] | ~bank_rd_hit[wr_code] | write_mode);
+      wr_keep_d[entry_index] = bank_keep[wr_code];
+      wr_col_hold_d[entry_index*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] = {RSD_CHUNK_COLS{
+          open_pad[wr_code] &
+          (rq_wr_urgent[entry_index] ? wr_older_miss[entry_index] : bank_urgent_miss[wr_code])}};
+    end
+  end
+
+  // Unforced refresh waits while an urgent entry needs a row command, because every REFpb
+  // restarts tRREFD for the ACT that the urgent entry waits for.
+  wire urgent_row_d = |bank_urgent_miss;
+
   // STAGE 1 REGISTERS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_issue_s1   <= {(QUEUE_DEPTH * RSD_CHUNK_COLS) {1'b0}};
-      rd_bank_s1    <= {(QUEUE_DEPTH * RSD_BANK_W) {1'b0}};
-      rd_row_s1     <= {(QUEUE_DEPTH * ROW_W) {1'b0}};
-      rd_chunk_s1   <= {(QUEUE_DEPTH * RSD_CHUNK_W) {1'b0}};
-      rd_hit_s1     <= {QUEUE_DEPTH{1'b0}};
-      rd_urgent_s1  <= {QUEUE_DEPTH{1'b0}};
-      rd_act_s1     <= {QUEUE_DEPTH{1'b0}};
-      rd_pre_s1     <= {QUEUE_DEPTH{1'b0}};
-      rd_alive_s1   <= {QUEUE_DEPTH{1'b0}};
-      rd_keep_s1    <= {QUEUE_DEPTH{1'b0}};
-      rd_ahead_s1   <= {(QUEUE_DEPTH * QUEUE_DEPTH) {1'b0}};
-      wr_issue_s1   <= {(QUEUE_DEPTH * RSD_CHUNK_COLS) {1'b0}};
-      wr_bank_s1    <= {(QUEUE_DEPTH * RSD_BANK_W) {1'b0}};
-      wr_row_s1     <= {(QUEUE_DEPTH * ROW_W) {1'b0}};
-      wr_chunk_s1   <= {(QUEUE_DEPTH * RSD_CHUNK_W) {1'b0}};
-      wr_hit_s1     <= {QUEUE_DEPTH{1'b0}};
-      wr_urgent_s1  <= {QUEUE_DEPTH{1'b0}};
-      wr_act_s1     <= {QUEUE_DEPTH{1'b0}};
-      wr_pre_s1     <= {QUEUE_DEPTH{1'b0}};
-      wr_alive_s1   <= {QUEUE_DEPTH{1'b0}};
-      wr_keep_s1    <= {QUEUE_DEPTH{1'b0}};
-      wr_ahead_s1   <= {(QUEUE_DEPTH * QUEUE_DEPTH) {1'b0}};
-      idle_q        <= {(NUM_BANKS * RSD_TIMER_W) {1'b0}};
-      idle_valid_s1 <= 1'b0;
-      idle_bank_s1  <= {RSD_BANK_W{1'b0}};
-      urgent_row_s1 <= 1'b0;
+      rd_issue_s1      <= {(QUEUE_DEPTH * RSD_CHUNK_COLS) {1'b0}};
+      rd_pend_s1       <= {(QUEUE_DEPTH * RSD_CHUNK_COLS) {1'b0}};
+      rd_bank_s1       <= {(QUEUE_DEPTH * RSD_BANK_W) {1'b0}};
+      rd_row_s1        <= {(QUEUE_DEPTH * ROW_W) {1'b0}};
+      rd_chunk_s1      <= {(QUEUE_DEPTH * RSD_CHUNK_W) {1'b0}};
+      rd_hit_s1        <= {QUEUE_DEPTH{1'b0}};
+      rd_urgent_s1     <= {QUEUE_DEPTH{1'b0}};
+      rd_act_s1        <= {QUEUE_DEPTH{1'b0}};
+      rd_pre_s1        <= {QUEUE_DEPTH{1'b0}};
+      rd_alive_s1      <= {QUEUE_DEPTH{1'b0}};
+      rd_keep_s1       <= {QUEUE_DEPTH{1'b0}};
+      rd_ahead_s1      <= {(QUEUE_DEPTH * QUEUE_DEPTH) {1'b0}};
+      wr_issue_s1      <= {(QUEUE_DEPTH * RSD_CHUNK_COLS) {1'b0}};
+      wr_pend_s1       <= {(QUEUE_DEPTH * RSD_CHUNK_COLS) {1'b0}};
+      wr_bank_s1       <= {(QUEUE_DEPTH * RSD_BANK_W) {1'b0}};
+      wr_row_s1        <= {(QUEUE_DEPTH * ROW_W) {1'b0}};
+      wr_chunk_s1      <= {(QUEUE_DEPTH * RSD_CHUNK_W) {1'b0}};
+      wr_hit_s1        <= {QUEUE_DEPTH{1'b0}};
+      wr_urgent_s1     <= {QUEUE_DEPTH{1'b0}};
+      wr_act_s1        <= {QUEUE_DEPTH{1'b0}};
+      wr_pre_s1        <= {QUEUE_DEPTH{1'b0}};
+      wr_alive_s1      <= {QUEUE_DEPTH{1'b0}};
+      wr_keep_s1       <= {QUEUE_DEPTH{1'b0}};
+      wr_ahead_s1      <= {(QUEUE_DEPTH * QUEUE_DEPTH) {1'b0}};
+      idle_q           <= {(NUM_BANKS * RSD_TIMER_W) {1'b0}};
+      idle_valid_s1    <= 1'b0;
+      idle_bank_s1     <= {RSD_BANK_W{1'b0}};
+      urgent_row_s1    <= 1'b0;
+      rd_first_act_s1  <= 1'b0;
+      rd_first_bank_s1 <= {RSD_BANK_W{1'b0}};
+      wr_first_act_s1  <= 1'b0;
+      wr_first_bank_s1 <= {RSD_BANK_W{1'b0}};
     end else begin
-      rd_issue_s1   <= rq_rd_issue & ~port_rd_mask & ~rd_col_hold_d;
-      rd_bank_s1    <= rq_rd_bank;
-      rd_row_s1     <= rq_rd_row;
-      rd_chunk_s1   <= rq_rd_chunk;
-      rd_hit_s1     <= rq_rd_hit;
-      rd_urgent_s1  <= rq_rd_urgent;
-      rd_act_s1     <= rd_act_d;
-      rd_pre_s1     <= rd_pre_d;
-      rd_alive_s1   <= rd_alive_d;
-      rd_keep_s1    <= rd_keep_d;
-      rd_ahead_s1   <= rd_ahead_d;
-      wr_issue_s1   <= rq_wr_issue & ~port_wr_mask & ~wr_col_hold_d;
-      wr_bank_s1    <= rq_wr_bank;
-      wr_row_s1     <= rq_wr_row;
-      wr_chunk_s1   <= rq_wr_chunk;
-      wr_hit_s1     <= rq_wr_hit;
-      wr_urgent_s1  <= rq_wr_urgent;
-      wr_act_s1     <= wr_act_d;
-      wr_pre_s1     <= wr_pre_d;
-      wr_alive_s1   <= wr_alive_d;
-      wr_keep_s1    <= wr_keep_d;
-      wr_ahead_s1   <= wr_ahead_d;
-      idle_q        <= idle_next;
-      idle_valid_s1 <= idle_found;
-      idle_bank_s1  <= idle_bank;
-      urgent_row_s1 <= urgent_row_d;
+      rd_issue_s1      <= rq_rd_issue & ~port_rd_mask & ~rd_col_hold_d;
+      rd_pend_s1       <= rq_rd_pend & ~port_rd_mask;
+      rd_bank_s1       <= rq_rd_bank;
+      rd_row_s1        <= rq_rd_row;
+      rd_chunk_s1      <= rq_rd_chunk;
+      rd_hit_s1        <= rq_rd_hit;
+      rd_urgent_s1     <= rq_rd_urgent;
+      rd_act_s1        <= rd_act_d;
+      rd_pre_s1        <= rd_pre_d;
+      rd_alive_s1      <= rd_alive_d;
+      rd_keep_s1       <= rd_keep_d;
+      rd_ahead_s1      <= rd_ahead_d;
+      wr_issue_s1      <= rq_wr_issue & ~port_wr_mask & ~wr_col_hold_d;
+      wr_pend_s1       <= rq_wr_pend & ~port_wr_mask;
+      wr_bank_s1       <= rq_wr_bank;
+      wr_row_s1        <= rq_wr_row;
+      wr_chunk_s1      <= rq_wr_chunk;
+      wr_hit_s1        <= rq_wr_hit;
+      wr_urgent_s1     <= rq_wr_urgent;
+      wr_act_s1        <= wr_act_d;
+      wr_pre_s1        <= wr_pre_d;
+      wr_alive_s1      <= wr_alive_d;
+      wr_keep_s1       <= wr_keep_d;
+      wr_ahead_s1      <= wr_ahead_d;
+      idle_q           <= idle_next;
+      idle_valid_s1    <= idle_found;
+      idle_bank_s1     <= idle_bank;
+      urgent_row_s1    <= urgent_row_d;
+      rd_first_act_s1  <= rd_first_act_d;
+      rd_first_bank_s1 <= rd_first_bank_d;
+      wr_first_act_s1  <= wr_first_act_d;
+      wr_first_bank_s1 <= wr_first_bank_d;
     end
   end
 

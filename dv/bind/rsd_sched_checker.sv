@@ -8,10 +8,12 @@ module rsd_sched_checker #(
     input logic [1:0] cfg_row_policy,
     input logic [$clog2(QUEUE_DEPTH):0] cfg_wr_high,
     input logic [$clog2(QUEUE_DEPTH):0] cfg_wr_low,
+    input logic [QUEUE_DEPTH*4-1:0] rq_rd_pend,
     input logic [QUEUE_DEPTH*4-1:0] rq_rd_issue,
     input logic [QUEUE_DEPTH*6-1:0] rq_rd_bank,
     input logic [QUEUE_DEPTH*ROW_W-1:0] rq_rd_row,
     input logic [QUEUE_DEPTH*3-1:0] rq_rd_chunk,
+    input logic [QUEUE_DEPTH*4-1:0] rq_wr_pend,
     input logic [QUEUE_DEPTH*4-1:0] rq_wr_issue,
     input logic [QUEUE_DEPTH*6-1:0] rq_wr_bank,
     input logic [QUEUE_DEPTH*ROW_W-1:0] rq_wr_row,
@@ -71,7 +73,6 @@ module rsd_sched_checker #(
   logic [4:0] chan_ok_q;
   logic init_stop_q;
   logic [3:0] hold_q;
-  logic [1:0] policy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -83,7 +84,6 @@ module rsd_sched_checker #(
       chan_ok_q <= '0;
       init_stop_q <= 1'b0;
       hold_q <= '0;
-      policy_q <= '0;
     end else begin
       act_ok_q <= bk_act_ok;
       pre_ok_q <= bk_pre_ok;
@@ -93,7 +93,6 @@ module rsd_sched_checker #(
       chan_ok_q <= {bk_srx_ok, bk_sre_ok, bk_mrs_ok, bk_refab_ok, bk_prea_ok};
       init_stop_q <= init_stop;
       hold_q <= rq_hold_pos;
-      policy_q <= cfg_row_policy;
     end
   end
 
@@ -286,9 +285,27 @@ module rsd_sched_checker #(
   a_hold_1 :
   assert property (@(posedge clk) disable iff (!rst_n)
       sc_col_valid[1] |-> !hold_q[sc_col_pos[3:2]]);
-  a_closed_page :
+
+  // AUTO-PRECHARGE
+  // The pending masks of rsd_rq still hold the columns on the port. A merge can add write columns
+  // after the scheduler saw them, so auto-precharge is checked as never early for reads only. Whether
+  // the closed policy sets it depends on the hits the scheduler saw, which the unit bench checks.
+  logic [1:0] col_rest;  // the entry keeps a pending column besides the one on the port
+
+  always_comb begin
+    for (int slot = 0; slot < 2; slot++) begin
+      logic [ENTRY_W-1:0] entry;
+      logic [3:0] others;
+      entry = sc_col_entry[slot*ENTRY_W+:ENTRY_W];
+      others = ~(4'b0001 << sc_col_pos[slot*2+:2]);
+      col_rest[slot] = |((sc_col_write[slot] ? rq_wr_pend[entry*4+:4] : rq_rd_pend[entry*4+:4]) &
+                         others);
+    end
+  end
+
+  a_read_ap_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      policy_q == 2'd0 |-> (sc_col_valid & ~sc_col_ap) == 2'b00);
+      (sc_col_valid & ~sc_col_write & sc_col_ap & col_rest) == 2'b00);
 
   // WATERMARKS
   a_enter_write :
@@ -317,10 +334,12 @@ bind rsd_sched rsd_sched_checker #(
     .cfg_row_policy(cfg_row_policy),
     .cfg_wr_high(cfg_wr_high),
     .cfg_wr_low(cfg_wr_low),
+    .rq_rd_pend(rq_rd_pend),
     .rq_rd_issue(rq_rd_issue),
     .rq_rd_bank(rq_rd_bank),
     .rq_rd_row(rq_rd_row),
     .rq_rd_chunk(rq_rd_chunk),
+    .rq_wr_pend(rq_wr_pend),
     .rq_wr_issue(rq_wr_issue),
     .rq_wr_bank(rq_wr_bank),
     .rq_wr_row(rq_wr_row),

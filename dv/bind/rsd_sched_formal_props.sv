@@ -209,12 +209,14 @@ module rsd_sched_pre_props #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [QUEUE_DEPTH*4-1:0] rq_rd_pend,
     input logic [QUEUE_DEPTH*4-1:0] rq_rd_issue,
     input logic [QUEUE_DEPTH*6-1:0] rq_rd_bank,
     input logic [QUEUE_DEPTH-1:0] rq_rd_hit,
     input logic [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rq_rd_older,
     input logic [QUEUE_DEPTH-1:0] rq_rd_urgent,
     input logic [QUEUE_DEPTH-1:0] rq_rd_rmw,
+    input logic [QUEUE_DEPTH*4-1:0] rq_wr_pend,
     input logic [QUEUE_DEPTH*4-1:0] rq_wr_issue,
     input logic [QUEUE_DEPTH*6-1:0] rq_wr_bank,
     input logic [QUEUE_DEPTH-1:0] rq_wr_hit,
@@ -308,11 +310,23 @@ module rsd_sched_pre_props #(
             rd_blocked = 1'b1;
           end
         end
+        // an urgent hit ranked ahead keeps the row while its columns wait for a hazard or a fill
+        if (other != entry && rq_rd_urgent[other] && rq_rd_pend[other*COLS+:COLS] != 0 &&
+            rq_rd_hit[other] && rq_rd_bank[other*6+:6] == rd_bank &&
+            ((rq_rd_rmw[other] && !rq_rd_rmw[entry]) ||
+             (rq_rd_rmw[other] == rq_rd_rmw[entry] && rq_rd_older[entry*QUEUE_DEPTH+other]))) begin
+          rd_blocked = 1'b1;
+        end
         if (other != entry && rq_wr_urgent[other] && rq_wr_issue[other*COLS+:COLS] != 0) begin
           if (!rq_wr_older[other*QUEUE_DEPTH+entry] ||
               (rq_wr_hit[other] && rq_wr_bank[other*6+:6] == wr_bank)) begin
             wr_blocked = 1'b1;
           end
+        end
+        if (other != entry && rq_wr_urgent[other] && rq_wr_pend[other*COLS+:COLS] != 0 &&
+            rq_wr_hit[other] && rq_wr_bank[other*6+:6] == wr_bank &&
+            rq_wr_older[entry*QUEUE_DEPTH+other]) begin
+          wr_blocked = 1'b1;
         end
       end
 
@@ -381,8 +395,72 @@ module rsd_sched_pre_props #(
     end
   end
 
+
+  // REFRESH HOLD
+  // A forced PRE or REFpb of another bank waits while the oldest urgent entry of either direction, as
+  // stage 1 saw the queues a clock earlier, needs an ACT to a closed bank. A channel stop lifts the hold.
+  logic hold_rd_act;
+  logic [5:0] hold_rd_bank;
+  logic hold_wr_act;
+  logic [5:0] hold_wr_bank;
+  logic hold_rd_act_q;
+  logic [5:0] hold_rd_bank_q;
+  logic hold_wr_act_q;
+  logic [5:0] hold_wr_bank_q;
+  logic refresh_held;
+
+  always_comb begin
+    hold_rd_act = 1'b0;
+    hold_rd_bank = '0;
+    hold_wr_act = 1'b0;
+    hold_wr_bank = '0;
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      logic rd_first;
+      logic wr_first;
+      rd_first = rq_rd_urgent[entry] && rq_rd_issue[entry*4+:4] != 0;
+      wr_first = rq_wr_urgent[entry] && rq_wr_issue[entry*4+:4] != 0;
+      for (int other = 0; other < QUEUE_DEPTH; other++) begin
+        if (other != entry && rq_rd_urgent[other] && rq_rd_issue[other*4+:4] != 0 &&
+            ((rq_rd_rmw[other] && !rq_rd_rmw[entry]) ||
+             (rq_rd_rmw[other] == rq_rd_rmw[entry] && rq_rd_older[entry*QUEUE_DEPTH+other]))) begin
+          rd_first = 1'b0;
+        end
+        if (other != entry && rq_wr_urgent[other] && rq_wr_issue[other*4+:4] != 0 &&
+            rq_wr_older[entry*QUEUE_DEPTH+other]) begin
+          wr_first = 1'b0;
+        end
+      end
+      if (rd_first && !(rq_rd_bank[entry*6+:6] < NUM_BANKS && bk_open[rq_rd_bank[entry*6+:6]])) begin
+        hold_rd_act  = 1'b1;
+        hold_rd_bank = rq_rd_bank[entry*6+:6];
+      end
+      if (wr_first && !(rq_wr_bank[entry*6+:6] < NUM_BANKS && bk_open[rq_wr_bank[entry*6+:6]])) begin
+        hold_wr_act  = 1'b1;
+        hold_wr_bank = rq_wr_bank[entry*6+:6];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_rd_act_q <= 1'b0;
+      hold_rd_bank_q <= '0;
+      hold_wr_act_q <= 1'b0;
+      hold_wr_bank_q <= '0;
+    end else begin
+      hold_rd_act_q <= hold_rd_act;
+      hold_rd_bank_q <= hold_rd_bank;
+      hold_wr_act_q <= hold_wr_act;
+      hold_wr_bank_q <= hold_wr_bank;
+    end
+  end
+
+  assign refresh_held = !init_stop && (ref_req_cmd == CMD_PRE || ref_req_cmd == CMD_REFPB) &&
+      ((hold_rd_act_q && hold_rd_bank_q != ref_req_bank) ||
+       (hold_wr_act_q && hold_wr_bank_q != ref_req_bank));
+
   // FORCED REFRESH
-  // A forced request whose flag is set is on the row slot in the next clock.
+  // A forced request whose flag is set, and that is not held, is on the row slot in the next clock.
   logic forced_legal;
   logic forced_legal_q;
   logic bad_forced;
@@ -397,7 +475,7 @@ module rsd_sched_pre_props #(
       CMD_SRX: forced_legal = bk_srx_ok;
       default: forced_legal = 1'b0;
     endcase
-    forced_legal = forced_legal && forced_valid && !sc_ref_ack;
+    forced_legal = forced_legal && forced_valid && !sc_ref_ack && !refresh_held;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

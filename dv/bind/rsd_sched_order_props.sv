@@ -64,7 +64,8 @@ module rsd_sched_order_props #(
   // OLDEST URGENT ENTRIES
   // An urgent entry goes before another when it is an RMW read and the other is not, and otherwise when
   // it is older. For the row slot the oldest is taken over the urgent entries with a column that may
-  // issue, and for the column slots over those that also hit their row with a column not on the port.
+  // issue, and for the column slots over those that also hit their row with a column not on the port
+  // and that no older urgent entry of their direction, missing the row open in their bank, holds off.
   logic [QUEUE_DEPTH-1:0] rd_row_set;
   logic [QUEUE_DEPTH-1:0] wr_row_set;
   logic [QUEUE_DEPTH-1:0] rd_col_set;
@@ -89,6 +90,20 @@ module rsd_sched_order_props #(
           (rq_rd_issue[entry*COLS+:COLS] & ~rd_port[entry*COLS+:COLS]) != 0;
       wr_col_set[entry] = rq_wr_urgent[entry] && rq_wr_hit[entry] &&
           (rq_wr_issue[entry*COLS+:COLS] & ~wr_port[entry*COLS+:COLS]) != 0;
+    end
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      for (int other = 0; other < QUEUE_DEPTH; other++) begin
+        if (other != entry && rd_before(other, entry) && rd_row_set[other] && !rq_rd_hit[other] &&
+            rq_rd_bank[other*6+:6] == rq_rd_bank[entry*6+:6] && rq_rd_bank[entry*6+:6] < NUM_BANKS &&
+            bk_open[rq_rd_bank[entry*6+:6]]) begin
+          rd_col_set[entry] = 1'b0;
+        end
+        if (other != entry && rq_wr_older[entry*QUEUE_DEPTH+other] && wr_row_set[other] &&
+            !rq_wr_hit[other] && rq_wr_bank[other*6+:6] == rq_wr_bank[entry*6+:6] &&
+            rq_wr_bank[entry*6+:6] < NUM_BANKS && bk_open[rq_wr_bank[entry*6+:6]]) begin
+          wr_col_set[entry] = 1'b0;
+        end
+      end
     end
     rd_urgent_any = rd_row_set != 0;
     wr_urgent_any = wr_row_set != 0;

@@ -278,8 +278,9 @@ module sched_issue_harness #(
     watch_ready = watch_ready && (watch_issue & ~watch_port) != 0;
   end
 
-  // An urgent hit to the open row goes before the PRE, as the specification's urgency rules say.
-  // With ROW at 2 no other urgent entry of the watched direction hits the bank while it waits.
+  // An urgent hit to the open row goes before the PRE, as the specification's urgency rules say, and
+  // so does one ranked ahead whose columns wait for a hazard or a fill. With ROW at 2 no other urgent
+  // entry of the watched direction hits the bank in either way while it waits.
   logic urgent_hit;
 
   always @(*) begin
@@ -287,6 +288,12 @@ module sched_issue_harness #(
     for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
       if (entry != watch_entry && own_urgent[entry] && own_hit[entry] &&
           own_issue[entry*4+:4] != 0 && own_bank[entry*6+:6] == watch_bank) begin
+        urgent_hit = 1'b1;
+      end
+      if (entry != watch_entry && own_urgent[entry] && own_hit[entry] &&
+          own_pend[entry*4+:4] != 0 && own_bank[entry*6+:6] == watch_bank &&
+          ((own_rmw[entry] && !own_rmw[watch_entry]) ||
+           (own_rmw[entry] == own_rmw[watch_entry] && own_older[watch_entry*QUEUE_DEPTH+entry]))) begin
         urgent_hit = 1'b1;
       end
     end
@@ -374,8 +381,72 @@ module sched_issue_harness #(
 
   assign forced_valid = ref_req_valid && ref_req_forced;
 
-  // A forced request whose flag is set is on the row slot in the next clock, so the time it is pending is
-  // the time its flag takes, which bank_ready bounds.
+
+  // REFRESH HOLD
+  // A forced PRE or REFpb of another bank waits while the oldest urgent entry of either direction, as
+  // stage 1 saw the queues a clock earlier, needs an ACT to a closed bank. A channel stop lifts the hold.
+  logic hold_rd_act;
+  logic [5:0] hold_rd_bank;
+  logic hold_wr_act;
+  logic [5:0] hold_wr_bank;
+  logic hold_rd_act_q;
+  logic [5:0] hold_rd_bank_q;
+  logic hold_wr_act_q;
+  logic [5:0] hold_wr_bank_q;
+  logic refresh_held;
+
+  always @(*) begin
+    hold_rd_act = 1'b0;
+    hold_rd_bank = '0;
+    hold_wr_act = 1'b0;
+    hold_wr_bank = '0;
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      logic rd_first;
+      logic wr_first;
+      rd_first = rq_rd_urgent[entry] && rq_rd_issue[entry*4+:4] != 0;
+      wr_first = rq_wr_urgent[entry] && rq_wr_issue[entry*4+:4] != 0;
+      for (int other = 0; other < QUEUE_DEPTH; other++) begin
+        if (other != entry && rq_rd_urgent[other] && rq_rd_issue[other*4+:4] != 0 &&
+            ((rq_rd_rmw[other] && !rq_rd_rmw[entry]) ||
+             (rq_rd_rmw[other] == rq_rd_rmw[entry] && rq_rd_older[entry*QUEUE_DEPTH+other]))) begin
+          rd_first = 1'b0;
+        end
+        if (other != entry && rq_wr_urgent[other] && rq_wr_issue[other*4+:4] != 0 &&
+            rq_wr_older[entry*QUEUE_DEPTH+other]) begin
+          wr_first = 1'b0;
+        end
+      end
+      if (rd_first && !(rq_rd_bank[entry*6+:6] < NUM_BANKS && bk_open[rq_rd_bank[entry*6+:6]])) begin
+        hold_rd_act  = 1'b1;
+        hold_rd_bank = rq_rd_bank[entry*6+:6];
+      end
+      if (wr_first && !(rq_wr_bank[entry*6+:6] < NUM_BANKS && bk_open[rq_wr_bank[entry*6+:6]])) begin
+        hold_wr_act  = 1'b1;
+        hold_wr_bank = rq_wr_bank[entry*6+:6];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_rd_act_q <= 1'b0;
+      hold_rd_bank_q <= '0;
+      hold_wr_act_q <= 1'b0;
+      hold_wr_bank_q <= '0;
+    end else begin
+      hold_rd_act_q <= hold_rd_act;
+      hold_rd_bank_q <= hold_rd_bank;
+      hold_wr_act_q <= hold_wr_act;
+      hold_wr_bank_q <= hold_wr_bank;
+    end
+  end
+
+  assign refresh_held = !init_stop && (ref_req_cmd == RSD_CMD_PRE || ref_req_cmd == RSD_CMD_REFPB) &&
+      ((hold_rd_act_q && hold_rd_bank_q != ref_req_bank) ||
+       (hold_wr_act_q && hold_wr_bank_q != ref_req_bank));
+
+  // A forced request whose flag is set, and that is not held, is on the row slot in the next clock, so
+  // the time it is pending is the time its flag takes, which bank_ready bounds, and the hold.
   logic forced_legal;
   logic forced_legal_q;
 
@@ -389,7 +460,7 @@ module sched_issue_harness #(
       RSD_CMD_SRX: forced_legal = bk_srx_ok;
       default: forced_legal = 1'b0;
     endcase
-    forced_legal = forced_legal && forced_valid && !sc_ref_ack;
+    forced_legal = forced_legal && forced_valid && !sc_ref_ack && !refresh_held;
   end
   assign unforced_on_port = sc_ref_ack && !ref_forced_q;
   assign quiet_count = (watch_ready && !watch_served && !forced_valid) ?

@@ -9,6 +9,7 @@ CHECKER := $(ROOT)/dv/bind/rsd_sched_checker.sv $(ROOT)/dv/bind/rsd_sched_formal
   $(ROOT)/dv/bind/rsd_sched_hold_checker.sv $(ROOT)/dv/bind/rsd_sched_order_props.sv
 TESTS := closed_random closed_hot closed_refresh closed_writes open_random open_refresh \
 	adaptive_random adaptive_hot adaptive_stream adaptive_mixed open_stream_refresh \
+	closed_blocked policy3_random urgent_hits_write urgent_hits_read \
 	reset_traffic
 SEEDS := 1 2
 

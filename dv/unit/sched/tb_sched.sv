@@ -37,6 +37,8 @@ module tb_sched;
   int reset_period;  // clocks between resets under traffic, 0 for none
   int resets;
   bit sequential;  // reads walk the bank groups and chunks of one row, as a stream does
+  bit hot_row;  // reads hit one row of one bank, writes go to another row of that bank
+  int lone_percent;  // reads of a hot-row test that go to the other row
   longint stream_count;
   real min_columns;  // columns per clock the test must reach
 
@@ -291,6 +293,7 @@ module tb_sched;
   longint served_columns;
   longint issued_reads;
   longint issued_writes;
+  longint lone_reads;  // read columns to the other row of a hot-row test
   longint allocated;
   longint turnarounds;
   longint row_hits;
@@ -310,12 +313,18 @@ module tb_sched;
     return (b * 7) % NUM_BANKS;
   endfunction
 
+  localparam int HOT_BANK = 5;
+
   function automatic entry_t new_entry(bit is_write);
     entry_t e;
     e.valid = 1;
     e.bank  = pick_bank();
     e.row   = $urandom_range(0, rows_per_bank - 1) * 37 + e.bank;
     e.chunk = $urandom_range(0, 7);
+    if (hot_row) begin
+      e.bank = HOT_BANK;
+      e.row  = (is_write || $urandom_range(0, 99) < lone_percent) ? 1 : 0;
+    end
     if (sequential) begin
       e.bank  = (stream_count % 4) << RSD_BA_W;
       e.chunk = (stream_count / 4) % 8;
@@ -341,6 +350,39 @@ module tb_sched;
     return e.valid && e.pend[p] && clock_count >= e.blocked_until[p] && clock_count >= e.ready_at;
   endfunction
 
+  // Auto-precharge only on the column that leaves its entry with nothing pending. Under the closed
+  // policy (value 3 acts as closed) that column carries it unless another entry hits the row. The
+  // scheduler sees the queues three clocks late, so an entry whose column went to the bank in the
+  // last four clocks may still count as a hit.
+  longint id_col_at[2*QUEUE_DEPTH];  // last column of each entry, reads then writes
+  int id_col_bank[2*QUEUE_DEPTH];
+
+  function automatic bit other_hit(int id, int bank, int row);
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      if (e != id && rd_q[e].valid && rd_q[e].pend != 0 && rd_q[e].bank == bank && rd_q[e].row == row)
+        return 1;
+      if (e + QUEUE_DEPTH != id && wr_q[e].valid && wr_q[e].pend != 0 && wr_q[e].bank == bank &&
+          wr_q[e].row == row)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void check_ap(int slot, int id, int bank, int row, bit [COLS-1:0] pend_after);
+    bit recent;
+    recent = 0;
+    for (int other = 0; other < 2 * QUEUE_DEPTH; other++) begin
+      if (other != id && id_col_bank[other] == bank && clock_count - id_col_at[other] <= 4) recent = 1;
+    end
+    if (sc_col_ap[slot] && pend_after != 0)
+      fail($sformatf("auto-precharge with columns %b of the entry still pending", pend_after));
+    if ((policy == RSD_POLICY_CLOSED || policy == 2'd3) && !sc_col_ap[slot] && pend_after == 0 &&
+        !recent && !other_hit(id, bank, row))
+      fail("closed page: last column of an entry without auto-precharge");
+    id_col_at[id]   = clock_count;
+    id_col_bank[id] = bank;
+  endfunction
+
   // Grants on the port are checked and cleared with a one-clock delay, as rsd_rq does.
   task automatic take_grant(int slot);
     int e;
@@ -352,7 +394,6 @@ module tb_sched;
     b = sc_col_bank[slot*RSD_BANK_W+:RSD_BANK_W];
     is_write = sc_col_write[slot];
     if (sc_col_col[slot*RSD_COL_W+:RSD_POS_W] != p[RSD_POS_W-1:0]) fail("column position mismatch");
-    if (policy == RSD_POLICY_CLOSED && !sc_col_ap[slot]) fail("closed page column without AP");
     if (hold_prev[p]) fail($sformatf("column at held position %0d", p));
     if (is_write) begin
       if (!can_issue(wr_q[e], p)) fail($sformatf("write entry %0d pos %0d not issuable", e, p));
@@ -361,6 +402,7 @@ module tb_sched;
         fail("write chunk mismatch");
       if (last_act_row[b] != wr_q[e].row) fail($sformatf("write to bank %0d row mismatch", b));
       wr_q[e].pend[p] = 0;
+      check_ap(slot, e + QUEUE_DEPTH, b, wr_q[e].row, wr_q[e].pend);
       issued_writes++;
     end else begin
       if (!can_issue(rd_q[e], p)) fail($sformatf("read entry %0d pos %0d not issuable", e, p));
@@ -369,6 +411,8 @@ module tb_sched;
         fail("read chunk mismatch");
       if (last_act_row[b] != rd_q[e].row) fail($sformatf("read to bank %0d row mismatch", b));
       rd_q[e].pend[p] = 0;
+      check_ap(slot, e, b, rd_q[e].row, rd_q[e].pend);
+      if (hot_row && rd_q[e].row == 1) lone_reads++;
       issued_reads++;
     end
     served_columns++;
@@ -425,6 +469,10 @@ module tb_sched;
       end
       last_dir  = 0;
       hold_prev = 0;
+      for (int id = 0; id < 2 * QUEUE_DEPTH; id++) begin
+        id_col_at[id]   = -100;
+        id_col_bank[id] = -1;
+      end
       rq_hold_pos <= 0;
       drive_queues();
     end else begin
@@ -663,6 +711,8 @@ module tb_sched;
     full_chunks = 0;
     reset_period = 0;
     sequential = 0;
+    hot_row = 0;
+    lone_percent = 0;
     stream_count = 0;
     min_columns = 0.0;
   endtask
@@ -744,6 +794,45 @@ module tb_sched;
         stop_interval = 1500;
         reset_period = 6000;
       end
+      "closed_blocked": begin
+        full_chunks = 1;
+        block_percent = 40;
+        partial_percent = 30;
+        hold_percent = 10;
+      end
+      "policy3_random": begin
+        policy = 2'd3;
+        block_percent = 30;
+      end
+      // Urgent reads keep hitting one row while a lone write or read waits for another row of the
+      // bank. Every read turns urgent before it is served, so the lone entry must get its PRE
+      // past younger urgent hits.
+      "urgent_hits_write": begin
+        policy = RSD_POLICY_OPEN;
+        hot_row = 1;
+        read_percent = 100;
+        write_percent = 1;
+        partial_percent = 30;
+        full_chunks = 1;
+        block_percent = 0;
+        rmw_percent = 0;
+        hold_percent = 0;
+        urgent_age = QUEUE_DEPTH;
+        watchdog = 3000;
+      end
+      "urgent_hits_read": begin
+        policy = RSD_POLICY_OPEN;
+        hot_row = 1;
+        lone_percent = 1;
+        read_percent = 100;
+        write_percent = 0;
+        full_chunks = 1;
+        block_percent = 0;
+        rmw_percent = 0;
+        hold_percent = 0;
+        urgent_age = QUEUE_DEPTH;
+        watchdog = 3000;
+      end
       "adaptive_mixed": begin
         policy = RSD_POLICY_ADAPTIVE;
         idle_close = 20;
@@ -772,6 +861,7 @@ module tb_sched;
     pair_clocks = 0;
     issued_reads = 0;
     issued_writes = 0;
+    lone_reads = 0;
     allocated = 0;
     turnarounds = 0;
     row_hits = 0;
@@ -816,7 +906,7 @@ module tb_sched;
            "%0d turnarounds counted, %0d seen on the port", turnarounds, expect_turnarounds));
     if (row_hits != expect_row_hits)
       fail($sformatf("%0d row hits counted, %0d seen on the port", row_hits, expect_row_hits));
-    if (policy == RSD_POLICY_CLOSED && expect_row_hits != 0) fail("row hit under closed page");
+    if (hot_row && issued_writes + lone_reads == 0) fail("no lone entry served");
     if (real'(served_columns) < min_columns * real'(run_clocks))
       fail($sformatf(
            "%0.2f columns per clock, below %0.2f",
