@@ -144,7 +144,7 @@ module rsd_sched_col #(
   reg [ENTRY_W-1:0] cand_entry;
   reg [RSD_CHUNK_COLS-1:0] stale_mask;
   reg [RSD_CHUNK_COLS-1:0] live;
-  reg [RSD_CHUNK_COLS-1:0] first;
+  reg [RSD_CHUNK_COLS-1:0] lowest;
   integer cand;
   integer past;
 
@@ -159,10 +159,10 @@ module rsd_sched_col #(
         end
       end
       live = cand_mask_s2[cand*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] & ~stale_mask & ~rq_hold_pos;
-      first = live & ~(live - 1'b1);
+      lowest = live & ~(live - 1'b1);
       cand_live[cand*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] = live;
-      cand_first[cand*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] = first;
-      cand_last[cand] = ~|(cand_pend_s2[cand*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] & ~stale_mask & ~first);
+      cand_first[cand*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] = lowest;
+      cand_last[cand] = ~|(cand_pend_s2[cand*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] & ~stale_mask & ~lowest);
     end
   end
 
