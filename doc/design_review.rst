@@ -321,3 +321,73 @@ Each was fixed in the RTL and the specification and has its own test.
        them without limit. The start rule names the clock before.
      - ctrl_hold and phy_in_ctrl of the control unit bench, case_ctrl_hold, case_phy_in_ctrl and
        case_due_in_phy (top level)
+   * - D13
+     - Under the open policy a stream of urgent row hits kept its row open for good, because an urgent miss
+       could precharge only while no urgent entry of either direction hit the row. A lone write to another
+       row of the bank waited 4,406 counted clocks against a cap of 3,794 with AGE_BOUND clear.
+     - high
+     - An urgent miss may precharge unless an older urgent entry of its direction, with a column still to
+       issue, hits the row (or an urgent hit of the other direction while the mode serves it). Younger
+       urgent entries keep their columns off the bank until the PRE has gone.
+     - urgent_hits_write and urgent_hits_read of the rsd_sched unit bench, case_age_urgent_hits (top level,
+       both sizes)
+   * - D14
+     - The closed policy set auto-precharge on every column, so a chunk of four columns took four row
+       cycles, and the all-bank fallback followed nearly every 4x tick under load. S counted one row opening
+       per chunk and the fallback once, and a write waited 4,282 counted clocks at the default registers.
+     - high
+     - Closed page sets auto-precharge on the last column of an entry unless another queued entry hits the
+       row, value 3 acts as closed, and S charges the larger of a forced REFpb and the fallback at every
+       tick. At depth 32 the default registers then give no bound (S 4,929 against AGE_CAP 4,096), which
+       the README lists.
+     - closed_blocked and policy3_random of the rsd_sched unit bench, service of the control unit bench,
+       case_age_closed_hot (top level, both sizes), case_age_urgent_raised_cap
+   * - D15
+     - S counted tRREFD once, but every REFpb of another bank holds the ACT of the waiting bank for tRREFD,
+       and forced REFpbs went ahead of urgent row commands. With tRREFD of 194 slots a read waited 22,874
+       counted clocks against a cap of 16,383.
+     - high
+     - A forced PRE or REFpb of another bank waits while the oldest urgent entry needs an ACT to a closed
+       bank, outside a channel stop, and S takes Q = max(P, h(tRREFD) + 3) for a closed bank to its ACT in
+       every row cycle.
+     - service sets F to J of the control unit bench, case_age_refresh_spacing and
+       case_age_refresh_spacing_open (top level)
+   * - D16
+     - RMW_RESERVE at QUEUE_DEPTH or above reserved every read entry, so no AXI read was ever answered.
+     - high
+     - Read entry 0 is never reserved, so the reserve in effect is at most QUEUE_DEPTH - 1.
+     - reserve_depth and reserve_max of the rsd_rq unit bench, case_rmw_reserve_full (top level, both sizes)
+   * - D17
+     - Three faults of the refresh unit. The SRX did not restart the tick interval, so an idle bank was
+       pulled in to -8 after an exit. A debt past +15 wrapped to -16, so DEBT_LIMIT read clear and the bank
+       got no refresh. A TEMP threshold below the hysteresis wrapped the fall-back level, so the rate
+       flipped between 1x and 2x every clock.
+     - high
+     - The SRX restarts the interval. A tick never lifts a debt past +15, and while a debt is out of range
+       each forced refresh starts a yield of 1,024 clocks in which nothing is forced, so requests are
+       still answered. The fall-back levels clamp at zero.
+     - srx_restart, overrun and temp_low of the rsd_ref unit bench, case_sr_exit_interval,
+       case_debt_past_limit and case_temp_low_threshold (top level)
+   * - D18
+     - With tRAS of 0 to 2 slots the scheduler precharged a row it had just opened, because the queue state
+       of a PRE pick did not yet show the hits of the new row, and ACT and PRE alternated with no column.
+     - high
+     - A PRE goes out only while the queue state one clock newer than its pick still asks for it. No
+       timer of rsd_bank changes.
+     - short_ras0 to short_ras2 of the rsd_sched unit bench, case_tras_short (top level)
+   * - D19
+     - The PHY update ack had no fixed bound, because unforced REFpbs could go out before the ack without
+       limit, and the PHY model allowed 1,028 clocks at 48 banks.
+     - medium
+     - From the clock a PHY request is seen, and through a controller quiesce, only forced refresh goes
+       out. The ack comes within 516, 608 and 800 clocks at 16, 32 and 48 banks, which the PHY model
+       checks on every update.
+     - update_forced of the control unit bench, the PHY model in every top-level test,
+       case_update_unforced (top level)
+   * - D20
+     - The unit runs of make synth and make pnr put 40% of the clock on each port, so a path that crosses
+       two units combinationally had 120% of the clock between the two runs.
+     - medium
+     - The assembled block is timed in one run at full size (make synth SYNTH_TOPS=rsd_hbmc). The unit
+       runs keep their budgets and bound only the paths inside each unit.
+     - make synth SYNTH_TOPS=rsd_hbmc (see the README for the commit it ran on)

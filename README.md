@@ -93,7 +93,7 @@ top level are left out of its layout.
 | mixed traffic, data-bus use | 80% | 77.6% | test (mixed 48 32) |
 | gather, random 32 B reads | 30% of peak | 24.6% at 0.49 ACT per clock per PC, 0.98 AR per clock | test (gather 48 32) |
 | gather, worst read wait | below the age cap (4,096 clocks) | 242 clocks | test (gather 48 32) |
-| PHY update ack | the stated bound: 96 clocks plus 140 per REFab, 8 per REFpb and 64 per repeated REFpb of one bank | no miss in any test, both sizes | test (update_phy, update_ctrl, age_random, case_update_back_to_back) |
+| PHY update ack | within the fixed bound of the specification: 516, 608 and 800 clocks at 16, 32 and 48 banks | no miss in any test, both sizes | test (the PHY model checks every update) |
 | line and branch coverage | 90% each | 99.9% of lines, 99.5% of branches, three exclusions with their reasons | coverage |
 | cover points of the test plan | every one hit | 55 of 55 | coverage |
 | proofs | every job PASS | 22 of 22 jobs PASS | formal |
@@ -241,19 +241,40 @@ Tests marked known in the test lists run in every CI run, and their failure does
   and six other short lines, although rst_n is low and the property is disabled in reset. The top-level models
   of make test are built without these options, so no listed test runs this way. The cause, whether
   the sampled value of rst_n at the first edge or the checker itself, is not found.
-- The age bound holds only where the registers give one. S follows the timing registers and QUEUE_DEPTH
-  (3,781 clocks at depth 32 and 1,525 at depth 8 with the default set, so entries turn urgent after 315
-  clocks at the default cap and depth 32). A setting without a bound sets ERROR.AGE_BOUND. That includes every
-  timing set in which one chunk needs more than 30 clocks of a read/write window, among them both programmed
-  sets of the registers test, so registers checks no wait after its first traffic phase, and an UPDATE_INTERVAL
-  between 1 and S - 1, so update_ctrl at 48 banks and depth 32 (UPDATE_INTERVAL of 3,000) checks no wait.
-- Unforced REFpbs can still go out during a PHY update quiesce, and each lengthens the ack by up to 8 clocks
-  within the stated bound. A self-refresh entry can fall due during an update quiesce. The PHY model fails an
-  SRE in any clock with phy_update_req set, and case_sr_update_race, which makes entries fall due by idle
-  timeout and by SR_REQ throughout PHY and controller updates, passes with that check at both sizes (14 and 6
-  entries held until the ack dropped). Whether an entry may issue between a controller update falling due
-  and ctrl_update_req is not specified, so the case only counts such SREs (none seen). The tRFCpb term of the ack bound assumes the refresh chains of different banks run side by side,
-  which is argued in doc/interface.rst and not proven.
+- At depth 32 the default registers give no age bound, against the target of S at most 4,096 clocks there.
+  S is 4,929 clocks at depth 32 and 1,825 at depth 8 with the default set, because the all-bank fallback can
+  follow every 4x tick under load and S charges it at every tick. At depth 32 ERROR.AGE_BOUND is therefore set
+  from INIT_START at the reset values, the urgency threshold is zero, so every entry is urgent from its
+  acceptance, and the age checker checks no wait of a 48-bank, depth-32 line that keeps the reset AGE_CAP.
+  case_age_urgent_raised_cap checks every wait at that size with AGE_CAP 4,992. An S under 4,096 at depth 32
+  needs a refresh scheme in which the fallback cannot follow every tick under urgent load. A setting without
+  a bound sets ERROR.AGE_BOUND, which includes every timing set in which one chunk needs more than 30 clocks
+  of a read/write window (both programmed sets of the registers test, so registers checks no wait after its
+  first traffic phase) and an UPDATE_INTERVAL between 1 and S - 1.
+- S is not shown to hold at 48 banks, where it may be short. At a tick up to half the banks can turn forced
+  without the fallback, and the refresh unit pays them one request at a time, lowest bank index first, while
+  the entries of every forced bank are held. The bank of the oldest waiting entry can therefore wait for up to
+  23 other banks' PRE and REFpb (at least 308 clocks a tick at 48 banks, against the 196 that S charges). At
+  16 banks the same sum is 180 clocks and fits. Found by reasoning, not yet shown by a test.
+- The refresh hold for the oldest urgent ACT looks only at entries the refresh unit does not hold. When the
+  bank of an older urgent entry is forced, its entries are hidden, and the ACT of a younger urgent entry on
+  another bank can then hold the forced PRE and REFpb of that bank, up to max(Q, L) + 3 clocks each. Neither S
+  nor the margin of the debt bound counts this delay. Found by reasoning, not yet shown by a test.
+- While a refresh debt is out of range (tREFI too short for refresh), forced refresh yields and no age bound
+  applies, but ERROR.AGE_BOUND does not list that case by name. It is set there because no tick count closes
+  the sum that gives S, which holds for the tREFI values tested (34 and 100 to 180 slots) and is not shown for
+  every such setting. The device model checks debts against -8 to +8 and models neither the +15 ceiling nor
+  the yield, so case_debt_past_limit turns its debt check off.
+- The fixed PHY update ack figures (516, 608 and 800 clocks at 16, 32 and 48 banks) come from the two worst
+  cases of the derivation, every forced bank paid by REFpb or every bank by REFab, and hold at the default
+  timing set or with tRAS, tRP, WR to PRE, tRFCpb and tRFCab no longer and tREFI no shorter. A window in which
+  forced REFpbs are followed by a fallback REFab before the ack is not derived on its own. The tRFCpb term
+  assumes the refresh chains of different banks run side by side, which is argued in doc/interface.rst and
+  not proven. A self-refresh entry can fall due during an update quiesce. The PHY model fails an SRE in any
+  clock with phy_update_req set, and case_sr_update_race, which makes entries fall due by idle timeout and
+  by SR_REQ throughout PHY and controller updates, passes with that check at both sizes. Whether an entry may
+  issue between a controller update falling due and ctrl_update_req is not specified, so the case only
+  counts such SREs.
 - The age bound is proven in steps, not as one chain. rq_age proves the ages and urgency of rsd_rq by
   induction. Under harness constraints the scheduler jobs prove the mode dwell, a column for a ready urgent
   entry within 4 clocks, the ACT of an urgent entry's closed bank within 3 clocks, the PRE of an urgent row
