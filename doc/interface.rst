@@ -656,8 +656,9 @@ one. They give none, and ERROR.AGE_BOUND is set in every clock from INIT_START o
 - UPDATE_INTERVAL is between 1 and S - 1, because the quiesce before a controller-initiated update counts,
 - G is above 30.
 
-With a cap below S the threshold is zero. The AGE_CAP error bit still reports every request that reaches the
-cap, but no request is promised to finish within it. The testbench measures the wait of every entry from the
+Where the registers give no bound because the cap is below S or no count n closes the sum, the threshold is
+half of AGE_CAP (rounded down). The AGE_CAP error bit still reports every request that reaches the cap, but no
+request is promised to finish within it. The testbench measures the wait of every entry from the
 port events above and fails a run in which a wait reaches the cap while the registers give a bound, whatever
 the timing set. An entry that waits through a clock without a bound is left out.
 

@@ -162,7 +162,8 @@ holds:
 - one chunk does not fit the reach of a read/write window, as the specification defines it.
 
 A write that clears AGE_BOUND while such a setting stands is followed by the bit being set again. With AGE_CAP
-below S the threshold is zero, and the AGE_CAP error still reports every request that reaches the cap.
+below S, or with no tick count closing the sum, the threshold is half of AGE_CAP, and the AGE_CAP error still
+reports every request that reaches the cap.
 
 Initialization table
 --------------------

@@ -376,7 +376,9 @@ module rsd_csr_age #(
   end
 
   // THRESHOLD AND BOUND
-  // Until the search ends the threshold is zero, which makes every entry urgent.
+  // Until the search ends the threshold is zero, which makes every entry urgent. Where the cap
+  // gives no bound, half the cap keeps the oldest entries first without making every entry urgent,
+  // which would hold refresh and the controller updates behind urgent ACTs all the time.
   localparam [SERVICE_W-1:0] AGE_LIMIT = {{(SERVICE_W - RSD_AGE_W) {1'b0}}, {RSD_AGE_W{1'b1}}};
   wire [SERVICE_W-1:0] cap_wide = {{(SERVICE_W - RSD_AGE_W) {1'b0}}, cfg_age_cap};
   wire [SERVICE_W-1:0] interval_wide = cfg_update_interval[SERVICE_W-1:0];
@@ -388,13 +390,14 @@ module rsd_csr_age #(
   reg [RSD_AGE_W-1:0] urgent_q;
   reg no_bound_q;
   wire [RSD_AGE_W-1:0] urgent_age = cfg_age_cap - service_q[RSD_AGE_W-1:0];
+  wire [RSD_AGE_W-1:0] cap_half = {1'b0, cfg_age_cap[RSD_AGE_W-1:1]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       urgent_q   <= {RSD_AGE_W{1'b0}};
       no_bound_q <= 1'b0;
     end else begin
-      urgent_q   <= cap_covers ? urgent_age : {RSD_AGE_W{1'b0}};
+      urgent_q   <= cap_covers ? urgent_age : settled ? cap_half : {RSD_AGE_W{1'b0}};
       no_bound_q <= settled && !(cap_covers && interval_ok && window_fits_s5);
     end
   end

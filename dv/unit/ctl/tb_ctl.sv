@@ -568,7 +568,7 @@ module tb_ctl;
   function automatic int expected_urgent();
     bit reach_ok;
     int service = service_time(reach_ok);
-    if (service < 0 || service > m_age_cap) return 0;
+    if (service < 0 || service > m_age_cap) return m_age_cap / 2;
     return m_age_cap - service;
   endfunction
 
@@ -1945,7 +1945,7 @@ module tb_ctl;
   localparam int SERVICE_NONE = 'h7fff_ffff;
 
   task automatic check_urgent(string what, int service);
-    int unsigned expected = (service > m_age_cap) ? 0 : m_age_cap - service;
+    int unsigned expected = (service > m_age_cap) ? m_age_cap / 2 : m_age_cap - service;
     clocks(SERVICE_SETTLE);
     if (cfg_urgent_age !== expected[RSD_AGE_W-1:0])
       fail($sformatf("%s: cfg_urgent_age %0d with AGE_CAP %0d, expected %0d for S of %0d", what,

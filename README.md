@@ -244,8 +244,8 @@ Tests marked known in the test lists run in every CI run, and their failure does
 - At depth 32 the default registers give no age bound, against the target of S at most 4,096 clocks there.
   S is 4,929 clocks at depth 32 and 1,825 at depth 8 with the default set, because the all-bank fallback can
   follow every 4x tick under load and S charges it at every tick. At depth 32 ERROR.AGE_BOUND is therefore set
-  from INIT_START at the reset values, the urgency threshold is zero, so every entry is urgent from its
-  acceptance, and the age checker checks no wait of a 48-bank, depth-32 line that keeps the reset AGE_CAP.
+  from INIT_START at the reset values (and irq with the reset ERROR_ENABLE), the urgency threshold is half the
+  cap, and the age checker checks no wait of a 48-bank, depth-32 line that keeps the reset AGE_CAP.
   case_age_urgent_raised_cap checks every wait at that size with AGE_CAP 4,992. An S under 4,096 at depth 32
   needs a refresh scheme in which the fallback cannot follow every tick under urgent load. A setting without
   a bound sets ERROR.AGE_BOUND, which includes every timing set in which one chunk needs more than 30 clocks
@@ -260,6 +260,11 @@ Tests marked known in the test lists run in every CI run, and their failure does
   bank of an older urgent entry is forced, its entries are hidden, and the ACT of a younger urgent entry on
   another bank can then hold the forced PRE and REFpb of that bank, up to max(Q, L) + 3 clocks each. Neither S
   nor the margin of the debt bound counts this delay. Found by reasoning, not yet shown by a test.
+- The refresh hold for the oldest urgent ACT also applies while a controller update waits for no bank to be
+  forced, and the rise bound of ctrl_update_req does not count it. With every entry urgent (a threshold of
+  zero, as an earlier form of the no-bound rule gave at depth 32) case_ctrl_hold at 48 banks and depth 32 saw
+  ctrl_update_req 538 clocks after the due clock against a bound of 396. With the threshold at half the cap it
+  passes, but entries that turn urgent under load can still lengthen the start in the same way.
 - While a refresh debt is out of range (tREFI too short for refresh), forced refresh yields and no age bound
   applies, but ERROR.AGE_BOUND does not list that case by name. It is set there because no tick count closes
   the sum that gives S, which holds for the tREFI values tested (34 and 100 to 180 slots) and is not shown for
