@@ -314,10 +314,10 @@ coverage: $(TEST_RESULTS)
 	exit $$status
 
 # SYNTHESIS AND LAYOUT
-# make synth times the full size as one run per top: a pseudo-channel (rsd_pc), the AXI slave, the
-# initialization sequencer and the registers, because reading the whole design through slang needs more
-# memory than the machine leaves beside other work. SYNTH_TOPS=rsd_hbmc times the whole block in one
-# run. Each run prints cells and area per top-level instance, and its worst paths.
+# make synth times the whole block at full size in one run, so that paths crossing units are timed as
+# they are in the block. The slang read peaks at about 7.5 GB. SYNTH_TOPS can name single modules instead,
+# whose runs bound only the paths inside them. Each run prints cells and area per top-level instance, and
+# its worst paths.
 # make pnr lays out each of PNR_TOPS at 16 banks and depth 8 from the same config and SDC, because the
 # whole block is past 40,000 cells at that size (262,889). A pseudo-channel (86,000 cells) is laid out as
 # its five units, because a run of 60,000 cells already takes 18 GB. rsd_axi (75,654 cells) is past that
@@ -325,7 +325,7 @@ coverage: $(TEST_RESULTS)
 # The two command FIFOs are one module at two depths, so each gets a run of its own. The outstanding
 # counters and ready flops at the rsd_axi top level are the only logic of rsd_axi left out. The flow runs
 # its steps one at a time and spreads each over NUM_CORES.
-SYNTH_TOPS ?= rsd_pc rsd_axi rsd_init rsd_csr
+SYNTH_TOPS ?= rsd_hbmc
 PC_UNITS := rsd_rmw rsd_ref rsd_bank rsd_sched rsd_rq
 AXI_PARTS := rsd_axi_rsplit rsd_axi_wsplit rsd_axi_rob rsd_axi_rdrain rsd_axi_ar_fifo rsd_axi_aw_fifo \
   rsd_axi_bresp rsd_axi_decerr

@@ -388,6 +388,6 @@ Each was fixed in the RTL and the specification and has its own test.
      - The unit runs of make synth and make pnr put 40% of the clock on each port, so a path that crosses
        two units combinationally had 120% of the clock between the two runs.
      - medium
-     - The assembled block is timed in one run at full size (make synth SYNTH_TOPS=rsd_hbmc). The unit
+     - The assembled block is timed in one run at full size (make synth). The unit
        runs keep their budgets and bound only the paths inside each unit.
-     - make synth SYNTH_TOPS=rsd_hbmc (see the README for the commit it ran on)
+     - make synth (see the README for the commit it ran on)

@@ -71,14 +71,13 @@ every step.
 | formal | SymbiYosys proofs of dv/formal |
 | mutants-ci | every row of the mutant table (dv/mutants), each against its test |
 | model | Murphi models of the ordering protocol with rumur (outside CI) |
-| synth | full-size synthesis and timing on ASAP7 at the slow corner, one run per top (outside CI) |
+| synth | full-size synthesis and timing of the whole block on ASAP7 at the slow corner (outside CI) |
 | pnr | the OpenROAD flow at 16 banks and depth 8, one run per unit (outside CI) |
 | gate | the netlist at 16 banks and depth 8 out of reset from X in Icarus (gate-reset) and running smoke (gate-smoke) (outside CI) |
 
-make synth times the full size (48 banks, depth 32) from one config and SDC as one run per top: one
-pseudo-channel (rsd_pc), the AXI slave (rsd_axi), rsd_init and rsd_csr. Synthesis is hierarchical, so ABC maps
-one kept module at a time and the report gives cells and area per unit. `make synth-<module>` times any module
-alone, and `make synth SYNTH_TOPS=rsd_hbmc` the whole block. At 16 banks and depth 8 the whole block is
+make synth times the whole block at full size (48 banks, depth 32) in one run from one config and SDC.
+Synthesis is hierarchical, so ABC maps one kept module at a time and the report gives cells and area per
+unit. `make synth-<module>` times any module alone. At 16 banks and depth 8 the whole block is
 262,889 cells, well past the 40,000 at which one layout run fits this machine, so `make pnr` lays out the units
 one by one (rsd_rmw, rsd_ref, rsd_bank, rsd_sched, rsd_rq, rsd_init, rsd_csr). rsd_axi (75,654 cells at that
 size) is laid out as its eight parts (make pnr-rsd_axi), each with the parameters rsd_axi gives it, which the
@@ -112,26 +111,31 @@ returns read data L = 9 clocks after the RD, and the AXI master drives this stim
 - gather: 32-byte reads to random mapped addresses, IDs drawn from 0 to 255, with a new AR queued whenever 16
   or fewer wait at the master.
 
-Synthesis at 48 banks and depth 32, slow corner, 400 MHz (2,500 ps):
+Synthesis at 48 banks and depth 32, slow corner, 400 MHz (2,500 ps). The whole block was synthesized and
+timed in one run (make synth, 1 hour 41 minutes and 7.5 GB at its peak on a shared
+machine), so paths that cross units are timed as they are in the block:
 
-| unit | cells | area (um2) | worst setup slack | make target |
-| --- | --- | --- | --- | --- |
-| rsd_pc, one pseudo-channel | 382,455 (48 macros) | 52,282.4 | +150.6 ps, +437.6 ps between registers | synth-rsd_pc |
-| rsd_rq | 177,713 (48 macros) | 28,888.9 | +197.1 ps alone | synth-rsd_pc, synth-rsd_rq |
-| rsd_sched | 152,115 | 17,102.2 | | synth-rsd_pc |
-| rsd_bank | 28,354 | 3,586.5 | | synth-rsd_pc |
-| rsd_ref | 12,718 | 1,532.3 | | synth-rsd_pc |
-| rsd_rmw | 4,900 | 527.1 | | synth-rsd_pc |
-| rsd_axi | 86,697 (1 macro) | 12,296.2 | +178.2 ps | synth-rsd_axi |
-| rsd_init | 6,461 | 846.6 | +1,040.8 ps | synth-rsd_init |
-| rsd_csr | 11,578 | 1,614.1 | +203.9 ps | synth-rsd_csr |
+| instance | cells | area (um2) | make target |
+| --- | --- | --- | --- |
+| rsd_hbmc, whole block | 868,351 (97 macros) | 119,152.7 | synth |
+| rsd_pc, PC0 | 382,416 (48 macros) | 52,244.4 | synth |
+| rsd_pc, PC1 | 381,338 (48 macros) | 52,189.0 | synth |
+| rsd_axi | 86,404 (1 macro) | 12,249.9 | synth |
+| rsd_csr | 11,613 | 1,614.4 | synth |
+| rsd_init | 6,574 | 854.0 | synth |
 
-The rsd_pc figures are of the RTL as it stands (the worst path runs from the PHY read-data valid input to
-the forwarding counts of rsd_rq, 28 levels). Of the same run the per-unit rows give cells and area, and the
-rsd_rq slack is from a run of rsd_rq alone. rsd_axi was timed before the changes to the other units, none of
-which touch it. Synthesis runs time data pins only, because resets are buffered at
-placement. In a run of one module the SDC puts 40% of the clock on each port of that module, and 10% on the
-inputs that a flop drives inside rsd_hbmc, as its comments list.
+The worst setup slack of the block is +191.2 ps, from the PHY read-data valid input to the owed-copy counts of
+a write entry in rsd_rq (27 levels), with no negative slack anywhere, and +418.7 ps between registers (the
+row slot of rsd_sched, 45 levels). These figures are of commit 57f085d, before the repairs of the scheduler's
+PRE check and urgent precharge, the closed-page auto-precharge, the refresh hold, the service time, the
+refresh unit, the update gating and the read reserve, which add a 32-to-1 selection of stage-1 flags to the row
+slot of rsd_sched and small terms elsewhere. A run on the repaired RTL has not finished.
+
+Synthesis runs time data pins only, because resets are buffered at placement. The block run puts 40% of the
+clock on its own ports. The runs of single modules (make synth-<module>, and the former rows per unit) put 40%
+on each port of that module and 10% on the inputs that a flop drives inside rsd_hbmc, so two such runs can
+together grant a path that crosses both units up to 120% of the clock. They bound the paths inside each unit
+only, and the block run is the one that shows 400 MHz for the block.
 
 Layout at 16 banks and depth 8 (make pnr-<unit>, WC and BC corners, instances after layout without fill):
 
@@ -202,10 +206,9 @@ Tests marked known in the test lists run in every CI run, and their failure does
   pseudo-channel and 0.98 AR accepted per clock (ARREADY low in 1.6% of clocks). One AR per clock caps gather
   at 25% of peak through the required port (design review B1). At 16 banks and depth 8 the eight read entries
   per pseudo-channel hold it lower.
-- make synth-rsd_pc now closes at full size (+150.6 ps), and so do rsd_axi, rsd_init and rsd_csr alone,
-  but only within each top's own run: the SDC gives every port of a unit run 40% of the clock, and the
-  whole block has not been timed in one run (make synth SYNTH_TOPS=rsd_hbmc), because reading it through
-  slang needs more memory than the machine leaves beside other work.
+- 400 MHz for the whole block is shown by synthesis only. The unit layouts of make pnr keep 40% of the clock on
+  each port of the unit, so the layouts of two units can together grant a path between them more than the
+  clock, and no layout of the assembled block, or of its crossing paths, has been run.
 - make pnr is not clean for every part. In a unit run every input has a minimum delay measured from the
   ideal clock, while after clock-tree synthesis the capturing flop's clock arrives with the tree's insertion
   delay, so an input that reaches a flop through a few gates misses hold by up to 160 ps (rsd_sched, WC:
