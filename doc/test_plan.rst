@@ -266,6 +266,10 @@ Checkers and monitors in every top-level run
   changes, with AGE_CAP, UPDATE_INTERVAL, S and G, and at the end it prints S, G, the clocks without a bound
   and the ERROR reads it checked.
 
+  Where a test or case expects a value of ERROR, it takes AGE_BOUND from the same decision
+  (rsd_age_bound_expected), and it expects irq as the OR of the expected ERROR bits and ERROR_ENABLE. While
+  either value is accepted, the bit is not compared, and neither is an irq that only the bit could raise.
+
   The port does not show when a chunk enters its PC queue, and the AXI handshake can come long before it
   when the queue is full, so a wait measured from the handshake can pass the cap in a correct design. The
   wait therefore starts at the earliest clock in which acceptance was possible: no earlier than the AR or AW

@@ -877,17 +877,25 @@ static void bound_clock(void) {
 
 // An ERROR read shows AGE_BOUND set once a setting without a bound has stood from INIT_START on for
 // BOUND_SLACK clocks, and clear when no such setting stood since the last clear, within the same slack.
+// Returns 1 when a read in this clock must show the bit, 0 when it must not and -1 when either is allowed.
+int rsd_age_bound_expected(void) {
+  uint64_t since = a.clear_clock > a.no_bound_run ? a.clear_clock : a.no_bound_run;
+  if (a.no_bound_run && a.clock >= since + BOUND_SLACK) return 1;
+  if (a.error_clock == 0 || a.error_clock + BOUND_SLACK <= a.clear_clock) return 0;
+  return -1;
+}
+
 void rsd_age_apb_read(int offset, int data) {
   if ((uint32_t)offset != RSD_REG_ERROR) return;
   int set = ((uint32_t)data & RSD_ERROR_AGE_BOUND) != 0;
-  uint64_t since = a.clear_clock > a.no_bound_run ? a.clear_clock : a.no_bound_run;
+  int expected = rsd_age_bound_expected();
   a.bound_reads++;
-  if (!set && a.no_bound_run && a.clock >= since + BOUND_SLACK)
+  if (!set && expected == 1)
     report("ERROR.AGE_BOUND clear in clock %llu, but the registers give no bound since clock %llu (AGE_CAP %u, "
            "UPDATE_INTERVAL %u, S %lld, G %lld)",
            (unsigned long long)a.clock, (unsigned long long)(a.no_bound_run - 1), a.age_cap, a.update_interval,
            (long long)a.service_time, (long long)a.window_chunk);
-  if (set && (a.error_clock == 0 || a.error_clock + BOUND_SLACK <= a.clear_clock))
+  if (set && expected == 0)
     report("ERROR.AGE_BOUND set in clock %llu, but the registers give a bound since clock %llu (AGE_CAP %u, "
            "UPDATE_INTERVAL %u, S %lld, G %lld)",
            (unsigned long long)a.clock, (unsigned long long)a.clear_clock, a.age_cap, a.update_interval,

@@ -40,6 +40,7 @@ long long rsd_age_window_chunk(void);
 const char *rsd_age_bound_note(void);
 long long rsd_age_no_bound_clocks(void);
 long long rsd_age_bound_reads(void);
+int rsd_age_bound_expected(void);
 long long rsd_age_stall(int pc);
 
 #ifdef __cplusplus

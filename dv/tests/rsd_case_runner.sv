@@ -953,7 +953,10 @@ module rsd_case_runner #(
   task automatic check_errors(input logic [31:0] allowed);
     logic [31:0] data;
     apb_read(REG_ERROR, data);
-    if ((data & ~allowed) != 0) case_error($sformatf("ERROR register %08x, allowed bits %08x", data, allowed));
+    @(negedge tb_top.clk);
+    if (error_mismatch(data, 32'h0, ~allowed) != 0)
+      case_error($sformatf("ERROR register %08x, allowed bits %08x, AGE_BOUND from the age model %0d", data, allowed,
+                           rsd_age_bound_expected()));
   endtask
 
   task automatic exec_op(input string words[$], input longint index);

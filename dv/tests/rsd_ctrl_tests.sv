@@ -205,6 +205,23 @@ module rsd_ctrl_tests #(
     if (data !== expected) fail("ctrl", $sformatf("%s (0x%03x) reads %08x, expected %08x", what, offset, data, expected));
   endtask
 
+  task automatic error_expect(input logic [31:0] expected, input string what);
+    logic [31:0] data;
+    reg_read(rsd_regs_error(), data);
+    @(negedge tb_top.clk);
+    if (error_mismatch(data, expected) != 0)
+      fail("ctrl", $sformatf("%s reads %08x, expected %08x with AGE_BOUND from the age model %0d", what, data,
+                             expected, rsd_age_bound_expected()));
+  endtask
+
+  task automatic irq_expect(input logic [31:0] errors, input logic [31:0] enable, input string what);
+    logic expected;
+    @(negedge tb_top.clk);
+    expected = irq_expected(errors, enable);
+    if (expected !== 1'bx && tb_top.irq !== expected)
+      fail("ctrl", $sformatf("irq %b %s, expected %b", tb_top.irq, what, expected));
+  endtask
+
   function automatic int rate_of(input logic [31:0] status, input int pc);
     return int'((status >> rsd_regs_status_rate_shift(pc)) & rsd_regs_status_rate_mask());
   endfunction
@@ -1050,7 +1067,7 @@ module rsd_ctrl_tests #(
     // RESET VALUES
     reg_expect(rsd_regs_ctrl(), 32'h8, "CTRL");
     reg_expect(rsd_regs_status(), 32'h0, "STATUS");
-    reg_expect(rsd_regs_error(), 32'h0, "ERROR");
+    error_expect(32'h0, "ERROR");
     reg_expect(rsd_regs_decode_addr(), 32'h0, "DECODE_ADDR");
     reg_expect(rsd_regs_config(), config_value(), "CONFIG");
     foreach (locked[i]) reg_expect(locked[i].offset, locked[i].reset, {locked[i].name, " reset"});
@@ -1214,9 +1231,8 @@ module rsd_ctrl_tests #(
       reg_expect(rsd_regs_error(), seen, "ERROR after writing zero to byte 0");
       reg_write(rsd_regs_error(), rsd_regs_error_update_long() | rsd_regs_error_age_cap() | rsd_regs_error_age_bound(),
                 4'b0001);
-      reg_expect(rsd_regs_error(),
-                 seen & ~(rsd_regs_error_update_long() | rsd_regs_error_age_cap() | rsd_regs_error_age_bound()),
-                 "ERROR after clearing UPDATE_LONG, AGE_CAP and AGE_BOUND");
+      error_expect(seen & ~(rsd_regs_error_update_long() | rsd_regs_error_age_cap() | rsd_regs_error_age_bound()),
+                   "ERROR after clearing UPDATE_LONG, AGE_CAP and AGE_BOUND");
     end
     reg_read(rsd_regs_error(), data);
     if (!(data & rsd_regs_error_decode())) fail("ctrl", $sformatf("ERROR %08x after a decode error", data));
@@ -1236,9 +1252,9 @@ module rsd_ctrl_tests #(
     clocks(2);
     if (tb_top.irq !== 1'b1) fail("ctrl", "irq low after ERROR_ENABLE set again");
     reg_write(rsd_regs_error(), rsd_regs_error_decode());
-    reg_expect(rsd_regs_error(), 32'h0, "ERROR after W1C");
+    error_expect(32'h0, "ERROR after W1C");
     clocks(2);
-    if (tb_top.irq !== 1'b0) fail("ctrl", "irq high after the error was cleared");
+    irq_expect(32'h0, 32'h1f, "after the error was cleared");
     require_checked(10000);
 
     // PROGRAMMED TIMING SETS

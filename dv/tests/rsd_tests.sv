@@ -282,6 +282,7 @@ module rsd_tests #(
   // Unmapped stack IDs, mixed with good traffic of the same IDs.
   task automatic test_decerr();
     logic [31:0] good, bad, data;
+    logic irq_want;
     bit slverr;
     int bad_sid;
     start();
@@ -312,7 +313,10 @@ module rsd_tests #(
     tb_top.u_apb.apb_read(tb_top.REG_ERROR, data, slverr);
     if (data[tb_top.ERROR_DECODE]) fail("tests", "ERROR.DECODE not cleared by writing one");
     clocks(2);
-    if (tb_top.irq) fail("tests", "irq high after the error was cleared");
+    @(negedge tb_top.clk);
+    irq_want = irq_expected(32'h0, 32'h1f);
+    if (irq_want !== 1'bx && tb_top.irq !== irq_want)
+      fail("tests", $sformatf("irq %b after the error was cleared, expected %b", tb_top.irq, irq_want));
     require_checked(10000);
   endtask
 
