@@ -224,6 +224,8 @@ module rsd_sched #(
   wire [RSD_BANK_W-1:0] rd_first_bank_s1;
   wire wr_first_act_s1;
   wire [RSD_BANK_W-1:0] wr_first_bank_s1;
+  wire rd_urgent_wait_s1;
+  wire wr_urgent_wait_s1;
   reg write_mode_q;
 
   rsd_sched_state #(
@@ -289,7 +291,9 @@ module rsd_sched #(
       .rd_first_act_s1(rd_first_act_s1),
       .rd_first_bank_s1(rd_first_bank_s1),
       .wr_first_act_s1(wr_first_act_s1),
-      .wr_first_bank_s1(wr_first_bank_s1)
+      .wr_first_bank_s1(wr_first_bank_s1),
+      .rd_urgent_wait_s1(rd_urgent_wait_s1),
+      .wr_urgent_wait_s1(wr_urgent_wait_s1)
   );
 
   // ==========================================================================
@@ -335,8 +339,8 @@ module rsd_sched #(
   // Urgent entries hold the mode against the watermarks. With urgent entries in
   // both directions the mode alternates after a dwell, because an overloaded PC
   // would otherwise starve the direction it is not in.
-  assign rd_urgent_live = |(rd_issue_any_s1 & rd_urgent_s1);
-  assign wr_urgent_live = |(wr_issue_any_s1 & wr_urgent_s1);
+  assign rd_urgent_live = rd_urgent_wait_s1;
+  assign wr_urgent_live = wr_urgent_wait_s1;
   assign dwell_done = &mode_dwell_q;
   assign urgent_pulls_read = rd_urgent_live & (~wr_urgent_live | (write_mode_q & dwell_done));
   assign urgent_pulls_write = wr_urgent_live & (~rd_urgent_live | (~write_mode_q & dwell_done));

@@ -62,7 +62,9 @@ module rsd_sched_state #(
     rd_first_act_s1,
     rd_first_bank_s1,
     wr_first_act_s1,
-    wr_first_bank_s1
+    wr_first_bank_s1,
+    rd_urgent_wait_s1,
+    wr_urgent_wait_s1
 );
 
   `include "rsd_defs.vh"
@@ -144,6 +146,10 @@ module rsd_sched_state #(
   output reg [RSD_BANK_W-1:0] rd_first_bank_s1;
   output reg wr_first_act_s1;
   output reg [RSD_BANK_W-1:0] wr_first_bank_s1;
+
+  // URGENT ENTRIES FOR THE MODE
+  output reg rd_urgent_wait_s1;  // an urgent read has a column off the port
+  output reg wr_urgent_wait_s1;
 
   // BANK FLAGS OVER ALL BANK CODES
   wire [NUM_CODES-1:0] open_pad;
@@ -453,6 +459,30 @@ module rsd_sched_state #(
     end
   end
 
+  // Urgent entries for the mode
+  // Take these from the queue before the column holds, because an urgent entry kept off
+  // its bank behind an older urgent miss must still hold the mode.
+  reg rd_urgent_wait_d;
+  reg wr_urgent_wait_d;
+  integer wait_entry;
+
+  always @* begin
+    rd_urgent_wait_d = 1'b0;
+    wr_urgent_wait_d = 1'b0;
+    for (wait_entry = 0; wait_entry < QUEUE_DEPTH; wait_entry = wait_entry + 1) begin
+      if (rq_rd_urgent[wait_entry] &&
+          |(rq_rd_issue[wait_entry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] &
+            ~port_rd_mask[wait_entry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS])) begin
+        rd_urgent_wait_d = 1'b1;
+      end
+      if (rq_wr_urgent[wait_entry] &&
+          |(rq_wr_issue[wait_entry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] &
+            ~port_wr_mask[wait_entry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS])) begin
+        wr_urgent_wait_d = 1'b1;
+      end
+    end
+  end
+
   // Unforced refresh waits while an urgent entry needs a row command, because every REFpb
   // restarts tRREFD for the ACT that the urgent entry waits for.
   wire urgent_row_d = |bank_urgent_miss;
@@ -460,71 +490,75 @@ module rsd_sched_state #(
   // STAGE 1 REGISTERS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_issue_s1      <= {(QUEUE_DEPTH * RSD_CHUNK_COLS) {1'b0}};
-      rd_pend_s1       <= {(QUEUE_DEPTH * RSD_CHUNK_COLS) {1'b0}};
-      rd_bank_s1       <= {(QUEUE_DEPTH * RSD_BANK_W) {1'b0}};
-      rd_row_s1        <= {(QUEUE_DEPTH * ROW_W) {1'b0}};
-      rd_chunk_s1      <= {(QUEUE_DEPTH * RSD_CHUNK_W) {1'b0}};
-      rd_hit_s1        <= {QUEUE_DEPTH{1'b0}};
-      rd_urgent_s1     <= {QUEUE_DEPTH{1'b0}};
-      rd_act_s1        <= {QUEUE_DEPTH{1'b0}};
-      rd_pre_s1        <= {QUEUE_DEPTH{1'b0}};
-      rd_alive_s1      <= {QUEUE_DEPTH{1'b0}};
-      rd_keep_s1       <= {QUEUE_DEPTH{1'b0}};
-      rd_ahead_s1      <= {(QUEUE_DEPTH * QUEUE_DEPTH) {1'b0}};
-      wr_issue_s1      <= {(QUEUE_DEPTH * RSD_CHUNK_COLS) {1'b0}};
-      wr_pend_s1       <= {(QUEUE_DEPTH * RSD_CHUNK_COLS) {1'b0}};
-      wr_bank_s1       <= {(QUEUE_DEPTH * RSD_BANK_W) {1'b0}};
-      wr_row_s1        <= {(QUEUE_DEPTH * ROW_W) {1'b0}};
-      wr_chunk_s1      <= {(QUEUE_DEPTH * RSD_CHUNK_W) {1'b0}};
-      wr_hit_s1        <= {QUEUE_DEPTH{1'b0}};
-      wr_urgent_s1     <= {QUEUE_DEPTH{1'b0}};
-      wr_act_s1        <= {QUEUE_DEPTH{1'b0}};
-      wr_pre_s1        <= {QUEUE_DEPTH{1'b0}};
-      wr_alive_s1      <= {QUEUE_DEPTH{1'b0}};
-      wr_keep_s1       <= {QUEUE_DEPTH{1'b0}};
-      wr_ahead_s1      <= {(QUEUE_DEPTH * QUEUE_DEPTH) {1'b0}};
-      idle_q           <= {(NUM_BANKS * RSD_TIMER_W) {1'b0}};
-      idle_valid_s1    <= 1'b0;
-      idle_bank_s1     <= {RSD_BANK_W{1'b0}};
-      urgent_row_s1    <= 1'b0;
-      rd_first_act_s1  <= 1'b0;
-      rd_first_bank_s1 <= {RSD_BANK_W{1'b0}};
-      wr_first_act_s1  <= 1'b0;
-      wr_first_bank_s1 <= {RSD_BANK_W{1'b0}};
+      rd_issue_s1       <= {(QUEUE_DEPTH * RSD_CHUNK_COLS) {1'b0}};
+      rd_pend_s1        <= {(QUEUE_DEPTH * RSD_CHUNK_COLS) {1'b0}};
+      rd_bank_s1        <= {(QUEUE_DEPTH * RSD_BANK_W) {1'b0}};
+      rd_row_s1         <= {(QUEUE_DEPTH * ROW_W) {1'b0}};
+      rd_chunk_s1       <= {(QUEUE_DEPTH * RSD_CHUNK_W) {1'b0}};
+      rd_hit_s1         <= {QUEUE_DEPTH{1'b0}};
+      rd_urgent_s1      <= {QUEUE_DEPTH{1'b0}};
+      rd_act_s1         <= {QUEUE_DEPTH{1'b0}};
+      rd_pre_s1         <= {QUEUE_DEPTH{1'b0}};
+      rd_alive_s1       <= {QUEUE_DEPTH{1'b0}};
+      rd_keep_s1        <= {QUEUE_DEPTH{1'b0}};
+      rd_ahead_s1       <= {(QUEUE_DEPTH * QUEUE_DEPTH) {1'b0}};
+      wr_issue_s1       <= {(QUEUE_DEPTH * RSD_CHUNK_COLS) {1'b0}};
+      wr_pend_s1        <= {(QUEUE_DEPTH * RSD_CHUNK_COLS) {1'b0}};
+      wr_bank_s1        <= {(QUEUE_DEPTH * RSD_BANK_W) {1'b0}};
+      wr_row_s1         <= {(QUEUE_DEPTH * ROW_W) {1'b0}};
+      wr_chunk_s1       <= {(QUEUE_DEPTH * RSD_CHUNK_W) {1'b0}};
+      wr_hit_s1         <= {QUEUE_DEPTH{1'b0}};
+      wr_urgent_s1      <= {QUEUE_DEPTH{1'b0}};
+      wr_act_s1         <= {QUEUE_DEPTH{1'b0}};
+      wr_pre_s1         <= {QUEUE_DEPTH{1'b0}};
+      wr_alive_s1       <= {QUEUE_DEPTH{1'b0}};
+      wr_keep_s1        <= {QUEUE_DEPTH{1'b0}};
+      wr_ahead_s1       <= {(QUEUE_DEPTH * QUEUE_DEPTH) {1'b0}};
+      idle_q            <= {(NUM_BANKS * RSD_TIMER_W) {1'b0}};
+      idle_valid_s1     <= 1'b0;
+      idle_bank_s1      <= {RSD_BANK_W{1'b0}};
+      urgent_row_s1     <= 1'b0;
+      rd_first_act_s1   <= 1'b0;
+      rd_first_bank_s1  <= {RSD_BANK_W{1'b0}};
+      wr_first_act_s1   <= 1'b0;
+      wr_first_bank_s1  <= {RSD_BANK_W{1'b0}};
+      rd_urgent_wait_s1 <= 1'b0;
+      wr_urgent_wait_s1 <= 1'b0;
     end else begin
-      rd_issue_s1      <= rq_rd_issue & ~port_rd_mask & ~rd_col_hold_d;
-      rd_pend_s1       <= rq_rd_pend & ~port_rd_mask;
-      rd_bank_s1       <= rq_rd_bank;
-      rd_row_s1        <= rq_rd_row;
-      rd_chunk_s1      <= rq_rd_chunk;
-      rd_hit_s1        <= rq_rd_hit;
-      rd_urgent_s1     <= rq_rd_urgent;
-      rd_act_s1        <= rd_act_d;
-      rd_pre_s1        <= rd_pre_d;
-      rd_alive_s1      <= rd_alive_d;
-      rd_keep_s1       <= rd_keep_d;
-      rd_ahead_s1      <= rd_ahead_d;
-      wr_issue_s1      <= rq_wr_issue & ~port_wr_mask & ~wr_col_hold_d;
-      wr_pend_s1       <= rq_wr_pend & ~port_wr_mask;
-      wr_bank_s1       <= rq_wr_bank;
-      wr_row_s1        <= rq_wr_row;
-      wr_chunk_s1      <= rq_wr_chunk;
-      wr_hit_s1        <= rq_wr_hit;
-      wr_urgent_s1     <= rq_wr_urgent;
-      wr_act_s1        <= wr_act_d;
-      wr_pre_s1        <= wr_pre_d;
-      wr_alive_s1      <= wr_alive_d;
-      wr_keep_s1       <= wr_keep_d;
-      wr_ahead_s1      <= wr_ahead_d;
-      idle_q           <= idle_next;
-      idle_valid_s1    <= idle_found;
-      idle_bank_s1     <= idle_bank;
-      urgent_row_s1    <= urgent_row_d;
-      rd_first_act_s1  <= rd_first_act_d;
-      rd_first_bank_s1 <= rd_first_bank_d;
-      wr_first_act_s1  <= wr_first_act_d;
-      wr_first_bank_s1 <= wr_first_bank_d;
+      rd_issue_s1       <= rq_rd_issue & ~port_rd_mask & ~rd_col_hold_d;
+      rd_pend_s1        <= rq_rd_pend & ~port_rd_mask;
+      rd_bank_s1        <= rq_rd_bank;
+      rd_row_s1         <= rq_rd_row;
+      rd_chunk_s1       <= rq_rd_chunk;
+      rd_hit_s1         <= rq_rd_hit;
+      rd_urgent_s1      <= rq_rd_urgent;
+      rd_act_s1         <= rd_act_d;
+      rd_pre_s1         <= rd_pre_d;
+      rd_alive_s1       <= rd_alive_d;
+      rd_keep_s1        <= rd_keep_d;
+      rd_ahead_s1       <= rd_ahead_d;
+      wr_issue_s1       <= rq_wr_issue & ~port_wr_mask & ~wr_col_hold_d;
+      wr_pend_s1        <= rq_wr_pend & ~port_wr_mask;
+      wr_bank_s1        <= rq_wr_bank;
+      wr_row_s1         <= rq_wr_row;
+      wr_chunk_s1       <= rq_wr_chunk;
+      wr_hit_s1         <= rq_wr_hit;
+      wr_urgent_s1      <= rq_wr_urgent;
+      wr_act_s1         <= wr_act_d;
+      wr_pre_s1         <= wr_pre_d;
+      wr_alive_s1       <= wr_alive_d;
+      wr_keep_s1        <= wr_keep_d;
+      wr_ahead_s1       <= wr_ahead_d;
+      idle_q            <= idle_next;
+      idle_valid_s1     <= idle_found;
+      idle_bank_s1      <= idle_bank;
+      urgent_row_s1     <= urgent_row_d;
+      rd_first_act_s1   <= rd_first_act_d;
+      rd_first_bank_s1  <= rd_first_bank_d;
+      wr_first_act_s1   <= wr_first_act_d;
+      wr_first_bank_s1  <= wr_first_bank_d;
+      rd_urgent_wait_s1 <= rd_urgent_wait_d;
+      wr_urgent_wait_s1 <= wr_urgent_wait_d;
     end
   end
 
