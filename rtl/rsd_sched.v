@@ -305,12 +305,10 @@ module rsd_sched #(
   reg [QUEUE_DEPTH-1:0] write_batch_q;  // live writes of the clock write mode began
   wire [COUNT_W-1:0] wr_issue_count;
   genvar gentry;
-  wire [QUEUE_DEPTH-1:0] rd_issue_any_s1;
   wire [QUEUE_DEPTH-1:0] wr_issue_any_s1;
 
   generate
-    for (gentry = 0; gentry < QUEUE_DEPTH; gentry = gentry + 1) begin : g_issue_any_s1
-      assign rd_issue_any_s1[gentry] = |rd_issue_s1[gentry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS];
+    for (gentry = 0; gentry < QUEUE_DEPTH; gentry = gentry + 1) begin : g_wr_issue_any_s1
       assign wr_issue_any_s1[gentry] = |wr_issue_s1[gentry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS];
     end
   endgenerate
