@@ -666,8 +666,9 @@ Refresh
 -------
 
 Each bank has a refresh debt between -8 and +8. A tREFI tick adds one to every bank, a REFpb lowers its bank by
-one and a REFab lowers every bank by one. No bank's debt ever leaves -8 to +8, and a debt outside that range
-sets the sticky DEBT_LIMIT error bit. After reset every bank starts at the forced level (6), so the refresh owed
+one and a REFab lowers every bank by one. Where the timing set lets refresh keep up (see the debt bound) no
+bank's debt leaves -8 to +8. A debt outside that range sets the sticky DEBT_LIMIT error bit, and a tick never
+lifts a debt above +15. After reset every bank starts at the forced level (6), so the refresh owed
 from before the reset is paid first.
 
 Ticks and rate
