@@ -162,6 +162,10 @@ highest key with a candidate and registers the candidates at it, and the third f
 search is a binary tree. The busy vector comes from the queue outputs through one register in rsd_ref, which is
 the same vector the pull-in and self-refresh logic use.
 
+A debt saturates at +15. While any debt is out of range, the next forced REFpb or REFab starts a 1,024-clock
+yield counter, and during the yield the forced flags and holds read as clear and refresh issues no PRE and no
+fallback, so queued requests still reach the port when refresh cannot keep up with tREFI.
+
 rsd_axi flags any read or write that is between its handshake and its response. The SRE request is masked in
 every clock that sees that flag, a pending column of the PC or an owed bank, so no request handshaked two
 clocks before an SRE is still open at it.
@@ -175,12 +179,15 @@ search then tries one tick count per clock, adding F to the trial and I to the l
 trial below its limit, so no divider is needed. The first stage takes the larger of each same-group and
 other-group pair and puts a floor of two slots under tCCDL, and the second stage takes the remaining maxima
 together with the rounding to clocks, so the pairs add no stage. A timing write restarts the pipeline and the
-search, and the threshold is zero until the search ends. The timing registers change only before INIT_START,
+search, and the threshold is zero until the search ends. Where the cap gives no bound the threshold is half
+the cap. The timing registers change only before INIT_START,
 so the search never runs under traffic.
 
 rsd_init holds every pseudo-channel stopped until the table has run, then sets READY. Refresh requests pass the
 stop, except while the PHY owns the channel during an update, when nothing is issued.
-A PHY update is acknowledged only once no bank is forced. A controller update starts only in a clock with no
+From the clock a PHY request is seen, and through a controller quiesce, the init_ref_forced flop lets only
+refresh at the forced level out of rsd_ref, so nothing but forced refresh stands between a request and its
+ack. A PHY update is acknowledged only once no bank is forced. A controller update starts only in a clock with no
 bank forced, and its quiesce then waits for the drain alone, so a tick during it cannot stretch it. A PHY
 request that arrives during a controller update waits for all of it. One hold counter serves both updates
 and sets the update error past 1 us, whether phy_update_ack or ctrl_update_req is held.
