@@ -89,7 +89,7 @@ top level are left out of its layout.
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | streaming reads, 16 IDs, 128 B, refresh below 85 C | 90% of 51.2 GB/s | 99.55% | test (stream 48 32) |
-| mixed traffic, data-bus use | 80% | 77.6% | test (mixed 48 32) |
+| mixed traffic, data-bus use | 80% | 77.55% | test (mixed 48 32) |
 | gather, random 32 B reads | 30% of peak | 24.6% at 0.49 ACT per clock per PC, 0.98 AR per clock | test (gather 48 32) |
 | gather, worst read wait | below the age cap (4,096 clocks) | 242 clocks | test (gather 48 32) |
 | PHY update ack | within the fixed bound of the specification: 516, 608 and 800 clocks at 16, 32 and 48 banks | no miss in any test, both sizes | test (the PHY model checks every update) |
@@ -200,7 +200,7 @@ stimulus, so on these lines the differences come from the testbench and not from
 
 Tests marked known in the test lists run in every CI run, and their failure does not fail it.
 
-- mixed (48 banks, depth 32) measures 77.6% data-bus use against the 80% target. The read splitter is in
+- mixed (48 banks, depth 32) measures 77.55% data-bus use against the 80% target. The read splitter is in
   order and shared by both pseudo-channels, so when one pseudo-channel's read queue is at its AXI limit the
   splitter stops and the other pseudo-channel gets no reads (about 47% of clocks in a probe run). The slot
   monitor puts PC0's empty slots under bank group (11.8 points of all slots), turnaround (4.0), row miss (3.7),
