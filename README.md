@@ -97,7 +97,7 @@ top level are left out of its layout.
 | cover points of the test plan | every one hit | 55 of 55 | coverage |
 | proofs | every job PASS | 22 of 22 jobs PASS | formal |
 | mutants | every row killed, at most two waived | 30 of 30 killed, none waived | mutants-ci, mutants |
-| CI run (.ci/run) on a clean clone | under 90 minutes on 2 cores | 45.1 minutes on 6 cores (taskset), 221 CPU-minutes, so at least 111 minutes on 2 cores (not met) | .ci/run |
+| CI run (.ci/run) on a clean clone | under 90 minutes on 2 cores | 66.3 minutes on 2 cores (taskset): commit 25a46fe ran lint, elab, test, coverage and formal in 59.0 minutes, with coverage stopped by two exclusions left on moved lines (since mended), so mutants-ci was then run alone on the same cores in 7.2 minutes | .ci/run |
 
 The use-case figures are measured at 48 banks and depth 32, the size the targets apply to. At 16 banks and
 depth 8 the eight read entries of a pseudo-channel cannot cover the read latency. In all three the PHY model
@@ -283,6 +283,14 @@ Tests marked known in the test lists run in every CI run, and their failure does
   the sum that gives S, which holds for the tREFI values tested (34 and 100 to 180 slots) and is not shown for
   every such setting. The device model checks debts against -8 to +8 and models neither the +15 ceiling nor
   the yield, so case_debt_past_limit turns its debt check off.
+- Three steps of S are argued in doc/interface.rst and not proven or tested on their own: the three clocks of
+  pipeline lag in Q, the claim that the refresh hold keeps the debt bound (the "Debt bound" section was not
+  derived again for the hold), and the chunk count. A write that merges into an entry after an earlier entry's
+  auto-precharge closed its row can cost one more row opening than S counts, and under the closed policy a read
+  whose last columns wait for a forwarding copy keeps its row open without auto-precharge.
+- During a self-refresh entry step 1 pays by REFab while more than 40 banks owe refresh. The 40 is fixed at
+  build time from the default tRFCab and tRREFD and does not follow the timing registers, and the
+  specification does not say so.
 - The fixed PHY update ack figures (516, 608 and 800 clocks at 16, 32 and 48 banks) come from the two worst
   cases of the derivation, every forced bank paid by REFpb or every bank by REFab, and hold at the default
   timing set or with tRAS, tRP, WR to PRE, tRFCpb and tRFCab no longer and tREFI no shorter. A window in which
@@ -323,21 +331,3 @@ Tests marked known in the test lists run in every CI run, and their failure does
 - A pseudo-channel enters self-refresh only while the whole AXI port has nothing outstanding, because the
   pseudo-channel of a request is known only after its split. Traffic to the other pseudo-channel, or R and B
   responses the master holds back, keep it out of self-refresh.
-- .ci/run no longer fits two cores. A clean clone of commit 96a16d9 passed in 45.1 minutes on six cores
-  (taskset) beside another run on the other two, with 221 CPU-minutes: lint 482 s, elab 580 s (of which the
-  rsd_rq elaboration at 48 banks and depth 32 takes 495 s and 5.9 GB alone), test 8,901 s, coverage 3 s,
-  formal 852 s and mutants-ci 2,471 s of CPU. That is at least 111 minutes on two cores, against the 90-minute
-  target and close to the 120-minute limit. Of make test, the runs take 2,863 CPU-seconds and the seven
-  testbench models and the unit benches about 6,000, twice what the models took when the run was last
-  measured on two cores (67.2 minutes, commit a068d70). A run held to two cores on the same commit was
-  stopped unfinished, after 12 minutes of lint and elaboration and about 40 minutes of model builds.
-  Since then every Verilator build compiles through ccache, the proofs run beside make test and mutants-ci,
-  and m019 and m023 run against the rsd_sched bench (26 CPU seconds a build) instead of the top-level model.
-  Single builds timed with /usr/bin/time on the shared machine, at loads of 1 to 20 on 8 cores, took 130
-  CPU seconds and 6.1 GB for the rsd_rq elaboration at 48 banks and depth 32, 596 CPU seconds for the model
-  at 48 banks and depth 32 (82 of them in Verilator) and 314 for the model at 16 banks and depth 8. Checker
-  code leads about 90 of the 514 compile seconds of the full-size model, and the RTL of rsd_sched_state,
-  rsd_axi and rsd_rq_hazard most of the rest. The 16_8 model took 379 CPU seconds through an empty cache and
-  52 (Verilator's own run, with every object a cache hit) when built again in a second clone. Six proofs
-  now use bitwuzla, and the 22 jobs took 403 CPU seconds against 626 with the former engines, at a load of
-  about 20. A whole run on two cores has not been timed since.
