@@ -93,7 +93,7 @@ top level are left out of its layout.
 | gather, random 32 B reads | 30% of peak | 24.6% at 0.49 ACT per clock per PC, 0.98 AR per clock | test (gather 48 32) |
 | gather, worst read wait | below the age cap (4,096 clocks) | 242 clocks | test (gather 48 32) |
 | PHY update ack | within the fixed bound of the specification: 516, 608 and 800 clocks at 16, 32 and 48 banks | no miss in any test, both sizes | test (the PHY model checks every update) |
-| line and branch coverage | 90% each | 99.9% of lines, 99.5% of branches, three exclusions with their reasons | coverage |
+| line and branch coverage | 90% each | 99.9% of lines (2,276 of 2,278), 99.8% of branches (892 of 894), three exclusions with their reasons | coverage |
 | cover points of the test plan | every one hit | 55 of 55 | coverage |
 | proofs | every job PASS | 22 of 22 jobs PASS | formal |
 | mutants | every row killed, at most two waived | 30 of 30 killed, none waived | mutants-ci, mutants |
