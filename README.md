@@ -145,7 +145,7 @@ Layout at 16 banks and depth 8 (make pnr-<unit>, WC and BC corners, instances af
 | rsd_ref | 5,051 | every net | 0 | +355.4 / +406.8 ps | +19.5 / +5.6 ps |
 | rsd_bank | 15,941 | every net | 0 | +387.8 / +828.1 ps | +32.2 / +6.3 ps |
 | rsd_init | 8,688 | every net | 0 | +753.1 / +1,114.1 ps | +24.4 / +6.3 ps |
-| rsd_csr | 16,017 | every net | 0 | +179.2 / +325.1 ps | +38.6 / +2.9 ps |
+| rsd_csr | 16,360 | every net | 0 | +127.1 / +307.8 ps | +28.2 / +2.8 ps |
 | rsd_axi_decerr | 931 | every net | 0 | +1,163.4 / +1,318.4 ps | +10.7 / +8.9 ps |
 | rsd_axi_rsplit | 1,772 | every net | 0 | +112.6 / +292.5 ps | +16.7 / +8.2 ps |
 | rsd_axi_ar_fifo | 2,514 | every net | 0 | +783.8 / +1,119.8 ps | +32.6 / +15.5 ps |
@@ -157,14 +157,13 @@ Layout at 16 banks and depth 8 (make pnr-<unit>, WC and BC corners, instances af
 | rsd_axi_wsplit | 11,305 after synthesis, 19,870 after global routing | not finished (detailed routing stopped after its first pass, 3,481 violations) | | +12.1 ps at WC after global routing | +10.0 ps at BC after global routing |
 | rsd_axi_aw_fifo | 22,991 after synthesis | not run | | | |
 
-The rsd_ref and rsd_init rows are of commit 0431fd5, which holds the repaired refresh unit (interval restart
-at the SRX, the debt ceiling and yield, the clamped fall-back levels) and the forced-only refresh of an update;
-the runs took 13.3 minutes and 2.0 GB, and 30.4 minutes and 2.8 GB. Every other row predates the repairs.
-Of those, rsd_sched, rsd_rq and rsd_csr hold repaired logic (the scheduler's PRE check, urgent precharge,
-auto-precharge, refresh hold and mode urgency, the read reserve of rsd_rq_alloc, and the service time and
-threshold of rsd_csr_age) that has not been laid out, while rsd_rmw, rsd_bank and the parts of rsd_axi are
-unchanged. rsd_csr was also laid out before its init table read moved into the access phase and before the
-service time took the other-group timings. rsd_rmw and rsd_bank were laid out before the fix that turns recovery and
+The rsd_ref, rsd_init and rsd_csr rows are of commit 0431fd5, which holds the repaired refresh unit (interval
+restart at the SRX, the debt ceiling and yield, the clamped fall-back levels), the forced-only refresh of an
+update, and the new service time and threshold of rsd_csr_age. The runs took 13.3, 30.4 and 38.6 minutes and
+2.0, 2.8 and 4.6 GB on a shared machine. Every other row predates the repairs. Of those, rsd_sched and rsd_rq
+hold repaired logic (the scheduler's PRE check, urgent precharge, auto-precharge, refresh hold and mode
+urgency, and the read reserve of rsd_rq_alloc) that has not been laid out, while rsd_rmw, rsd_bank and the
+parts of rsd_axi are unchanged. rsd_rmw and rsd_bank were laid out before the fix that turns recovery and
 removal checks off at the floorplan step, where the unbuffered reset then kept the setup repair busy without
 changing the netlist.
 
