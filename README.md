@@ -220,7 +220,7 @@ Tests marked known in the test lists run in every CI run, and their failure does
   buffers that stand for nothing inside rsd_hbmc: 3,698 in rsd_sched, while rsd_axi_rdrain (4,295 endpoints,
   -151.6 ps) and rsd_rq (10,295 endpoints, -373 ps, on the RTL before its timing change) stop at the
   repair's buffer limit, even at half the instance count. Counting the launching flop's clock arrival in the
-  unit SDC (a reference pin or a larger minimum delay) would ease a constraint and is put to the architect.
+  unit SDC (a reference pin or a larger minimum delay) would ease a constraint, so it has not been done.
   rsd_sched passed global routing (setup +230 ps, hold +11.1 ps) and its detailed routing was stopped
   unfinished. rsd_axi_rob and rsd_axi_wsplit passed global routing on commit 7c029fe and their detailed
   routing was stopped unfinished, and rsd_axi_aw_fifo has not been laid out. The hold slack at BC is 3 to 9
@@ -231,7 +231,7 @@ Tests marked known in the test lists run in every CI run, and their failure does
   the request flops of rsd_axi_rdrain. The unit SDC puts 40% of the clock on the input and 40% on the
   output, so a path that crosses the unit without a flop keeps 450 ps. The worst path of rsd_axi_wsplit is
   of the same kind (rq_wr_ready[1] to cmd_ready, +12.1 ps). Budgeting the pick outputs as captured by a flop
-  would ease a constraint and is put to the architect.
+  would ease a constraint, so it has not been done.
 - Verilator evaluates the platform's UDP flop models with blocking writes, so a flop could take the value its
   neighbour loads on the same edge. The gate-smoke build therefore reads the nine ASAP7 flop cells from
   dv/gate/asap7_seq_cells.v, written with nonblocking writes, and only the combinational cells from the
