@@ -351,6 +351,95 @@ module rsd_sched_order_props #(
 
 endmodule
 
+// Refresh hold of rsd_sched, modelled from the queue state for the properties that excuse a held
+// forced request.
+module rsd_sched_refresh_hold #(
+    parameter integer NUM_BANKS = 48,
+    parameter integer QUEUE_DEPTH = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [QUEUE_DEPTH*4-1:0] rq_rd_issue,
+    input logic [QUEUE_DEPTH*6-1:0] rq_rd_bank,
+    input logic [QUEUE_DEPTH-1:0] rq_rd_urgent,
+    input logic [QUEUE_DEPTH-1:0] rq_rd_rmw,
+    input logic [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rq_rd_older,
+    input logic [QUEUE_DEPTH*4-1:0] rq_wr_issue,
+    input logic [QUEUE_DEPTH*6-1:0] rq_wr_bank,
+    input logic [QUEUE_DEPTH-1:0] rq_wr_urgent,
+    input logic [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rq_wr_older,
+    input logic [NUM_BANKS-1:0] bk_open,
+    input logic [2:0] ref_req_cmd,
+    input logic [5:0] ref_req_bank,
+    input logic init_stop,
+    output logic refresh_held
+);
+
+  `include "rsd_defs.vh"
+
+  // A forced PRE or REFpb of another bank waits while the oldest urgent entry of either direction, as
+  // stage 1 saw the queues a clock earlier, needs an ACT to a closed bank. A channel stop lifts the hold.
+  logic hold_rd_act;
+  logic [5:0] hold_rd_bank;
+  logic hold_wr_act;
+  logic [5:0] hold_wr_bank;
+  logic hold_rd_act_q;
+  logic [5:0] hold_rd_bank_q;
+  logic hold_wr_act_q;
+  logic [5:0] hold_wr_bank_q;
+
+  always @(*) begin
+    hold_rd_act = 1'b0;
+    hold_rd_bank = '0;
+    hold_wr_act = 1'b0;
+    hold_wr_bank = '0;
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      logic rd_first;
+      logic wr_first;
+      rd_first = rq_rd_urgent[entry] && rq_rd_issue[entry*4+:4] != 0;
+      wr_first = rq_wr_urgent[entry] && rq_wr_issue[entry*4+:4] != 0;
+      for (int other = 0; other < QUEUE_DEPTH; other++) begin
+        if (other != entry && rq_rd_urgent[other] && rq_rd_issue[other*4+:4] != 0 &&
+            ((rq_rd_rmw[other] && !rq_rd_rmw[entry]) ||
+             (rq_rd_rmw[other] == rq_rd_rmw[entry] && rq_rd_older[entry*QUEUE_DEPTH+other]))) begin
+          rd_first = 1'b0;
+        end
+        if (other != entry && rq_wr_urgent[other] && rq_wr_issue[other*4+:4] != 0 &&
+            rq_wr_older[entry*QUEUE_DEPTH+other]) begin
+          wr_first = 1'b0;
+        end
+      end
+      if (rd_first && !(rq_rd_bank[entry*6+:6] < NUM_BANKS && bk_open[rq_rd_bank[entry*6+:6]])) begin
+        hold_rd_act  = 1'b1;
+        hold_rd_bank = rq_rd_bank[entry*6+:6];
+      end
+      if (wr_first && !(rq_wr_bank[entry*6+:6] < NUM_BANKS && bk_open[rq_wr_bank[entry*6+:6]])) begin
+        hold_wr_act  = 1'b1;
+        hold_wr_bank = rq_wr_bank[entry*6+:6];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_rd_act_q <= 1'b0;
+      hold_rd_bank_q <= '0;
+      hold_wr_act_q <= 1'b0;
+      hold_wr_bank_q <= '0;
+    end else begin
+      hold_rd_act_q <= hold_rd_act;
+      hold_rd_bank_q <= hold_rd_bank;
+      hold_wr_act_q <= hold_wr_act;
+      hold_wr_bank_q <= hold_wr_bank;
+    end
+  end
+
+  assign refresh_held = !init_stop && (ref_req_cmd == RSD_CMD_PRE || ref_req_cmd == RSD_CMD_REFPB) &&
+      ((hold_rd_act_q && hold_rd_bank_q != ref_req_bank) ||
+       (hold_wr_act_q && hold_wr_bank_q != ref_req_bank));
+
+endmodule
+
 `ifndef FORMAL
 bind rsd_sched rsd_sched_order_props #(
     .NUM_BANKS(NUM_BANKS),
