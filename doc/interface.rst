@@ -141,7 +141,8 @@ PHY contract
 - PHY-initiated update. The PHY raises phy_update_req and holds it. The controller stops issuing new commands,
   lets every forced refresh go out until no bank is at the forced level, waits until no read data and no
   write data is owed, and then raises phy_update_ack. No ACT, RD, WR or MRS goes out from the second clock
-  after phy_update_req rises, and from then on a PRE goes out only for refresh. The ack comes within the
+  after phy_update_req rises, and from then on a PRE goes out only for refresh. A request that rises in the
+  clock in which phy_update_ack drops stops them from the third clock after it rises. The ack comes within the
   bound given below. While phy_update_ack is set no command is issued. The PHY drops phy_update_req when
   the update is done, and the controller drops phy_update_ack in the next clock and resumes. The PHY may hold
   one update for at most 1 us.

@@ -47,7 +47,8 @@ IDLE_CLOSE applies under every policy.
 
 IN_UPDATE is set from the first clock of an update's quiesce, which is the clock after the update starts
 (clock r of the specification's PHY contract for a PHY request), to the clock in which phy_update_ack or
-ctrl_update_req drops, both included.
+ctrl_update_req drops, both included. For a PHY request that rises in the clock in which phy_update_ack drops,
+it is set from the second clock after the request rises.
 
 A decode error sets DECODE and DECODE_ADDR before the first R beat of its read burst is presented, or at the
 latest in the clock after the B of its write burst is first presented. Of a read and a write decode error

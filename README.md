@@ -100,8 +100,11 @@ top level are left out of its layout.
 | CI run (.ci/run) on a clean clone | under 90 minutes on 2 cores | 66.3 minutes on 2 cores (taskset): commit 25a46fe ran lint, elab, test, coverage and formal in 59.0 minutes, with coverage stopped by two exclusions left on moved lines (since mended), so mutants-ci was then run alone on the same cores in 7.2 minutes | .ci/run |
 
 The use-case figures are measured at 48 banks and depth 32, the size the targets apply to. At 16 banks and
-depth 8 the eight read entries of a pseudo-channel cannot cover the read latency. In all three the PHY model
-returns read data L = 9 clocks after the RD, and the AXI master drives this stimulus:
+depth 8 the eight read entries of a pseudo-channel cannot cover the read latency. Each figure is one run of
+its test line, and the master queues its first request as soon as it reads READY. Stream is measured over
+the 200,000 clocks that start with the first AR handshake, and mixed and gather over the 100,000 clocks that
+start 5,000 clocks after the first request is queued. In all three the PHY model returns read data L = 9 clocks after the RD,
+and the AXI master drives this stimulus:
 
 - stream: 128-byte reads to consecutive addresses, IDs 0 to 15 in turn, with a new AR queued whenever 8 or
   fewer wait at the master.
