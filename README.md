@@ -103,8 +103,8 @@ The use-case figures are measured at 48 banks and depth 32, the size the targets
 depth 8 the eight read entries of a pseudo-channel cannot cover the read latency. Each figure is one run of
 its test line, and the master queues its first request as soon as it reads READY. Stream is measured over
 the 200,000 clocks that start with the first AR handshake, and mixed and gather over the 100,000 clocks that
-start 5,000 clocks after the first request is queued. In all three the PHY model returns read data L = 9 clocks after the RD,
-and the AXI master drives this stimulus:
+start 5,000 clocks after the first request is queued. In all three the PHY model returns read data L = 9
+clocks after the RD, and the AXI master drives this stimulus:
 
 - stream: 128-byte reads to consecutive addresses, IDs 0 to 15 in turn, with a new AR queued whenever 8 or
   fewer wait at the master.
