@@ -14,12 +14,15 @@
 #define COLS 4
 #define COL_BYTES 32
 #define BLOCK_BYTES 128
-#define AGE_CAP_RESET 4096u
+#define AGE_CAP_RESET 8192u
 #define AGE_CAP_FIELD 0x3fffu
 #define UPDATE_INTERVAL_FIELD 0xffffffu
 #define ERROR_AGE_BOUND 4
 #define WINDOW 32          // M, a read/write window with its switch
 #define WINDOW_REACH 30    // clocks of a window left for one chunk
+#define EXTENSION_SLACK 4  // clocks of a window extension beyond the urgent ACT's columns
+#define FORCED_BURST 8     // forced banks of one tick that may pay by REFpb
+#define REQUEST_GAP 4      // clocks between two refresh requests
 #define UPDATE_QUIESCE 96  // one controller-update quiesce
 #define TICKS_MAX 32       // largest tick count that may close the sum of S
 #define PRECHARGE_MIN 6    // slots after a bank closes
@@ -770,6 +773,7 @@ typedef struct {
   int64_t cycle_read;   // C_R
   int64_t cycle_write;  // C_W
   int64_t turnaround;   // U
+  int64_t extension;    // E
   int64_t rows;         // R
   int64_t bank_free;    // H
   int64_t per_tick;     // F
@@ -789,7 +793,9 @@ static service_terms_t service_terms(const uint32_t *t, int depth) {
   int64_t act_gap = max2(t[RSD_TIMING_RRDL], t[RSD_TIMING_RRDS]);
   int64_t spacing = max2(slots(t[RSD_TIMING_RC]), max2(slots(act_gap), slots(t[RSD_TIMING_FAW])));
   int64_t wr2rd = max2(t[RSD_TIMING_WR2RDL], t[RSD_TIMING_WR2RDS]);
-  int64_t refresh_pb = slots(t[RSD_TIMING_RREFD]) + slots(t[RSD_TIMING_RFCPB]);
+  int64_t refresh_spacing = slots(t[RSD_TIMING_RREFD]);
+  int64_t forced_burst = FORCED_BURST * (REQUEST_GAP + max2(REQUEST_GAP, refresh_spacing)) + refresh_spacing +
+                         slots(t[RSD_TIMING_RFCPB]);
 
   s.precharge = slots(max2(t[RSD_TIMING_RP], PRECHARGE_MIN));
   s.closed_act = max2(s.precharge, slots(t[RSD_TIMING_RREFD]) + ROW_PIPELINE);
@@ -798,9 +804,10 @@ static service_terms_t service_terms(const uint32_t *t, int depth) {
   s.cycle_read = max2(spacing, s.open_read + s.closed_act);
   s.cycle_write = max2(spacing, s.open_write + s.closed_act);
   s.turnaround = slots(max2(wr2rd, t[RSD_TIMING_RD2WR]));
-  s.rows = (int64_t)depth * max2(s.cycle_read + s.cycle_write + 2 * s.turnaround, 2 * WINDOW);
+  s.extension = slots(t[RSD_TIMING_RCD] + columns) + EXTENSION_SLACK;
+  s.rows = (int64_t)depth * max2(s.cycle_read + s.cycle_write + 2 * s.turnaround, 2 * WINDOW + s.extension);
   s.bank_free = max2(slots(t[RSD_TIMING_RC]), max2(s.open_read, s.open_write) + s.precharge);
-  s.per_tick = s.bank_free + max2(refresh_pb, slots(t[RSD_TIMING_RFCAB])) + WINDOW;
+  s.per_tick = s.bank_free + max2(forced_burst, slots(t[RSD_TIMING_RFCAB])) + WINDOW + s.extension;
   s.once = slots(t[RSD_TIMING_RFCAB]) + 1 + 2 * UPDATE_QUIESCE;
   s.interval = t[RSD_TIMING_REFI] >> 3;
   s.window = max2(slots(max2(t[RSD_TIMING_RAS], max2(t[RSD_TIMING_RTP], t[RSD_TIMING_WR2PRE]))) + s.closed_act,
@@ -819,26 +826,34 @@ static service_terms_t service_terms(const uint32_t *t, int depth) {
   return s;
 }
 
-// Worked example of the age cap section at the reset registers. A drift fails the first clock of every run.
+// Worked example of the age cap section at the reset registers, printed with every run. A drift fails the
+// first clock of every run.
 static void service_self_check(void) {
   static const struct {
     int depth;
     service_terms_t terms;
   } worked[2] = {
-      {32, {6, 7, 13, 18, 20, 25, 6, 2048, 24, 196, 333, 390, 13, 4929, 29}},
-      {8, {6, 7, 13, 18, 20, 25, 6, 512, 24, 196, 333, 390, 5, 1825, 29}},
+      {32, {6, 7, 13, 18, 20, 25, 6, 13, 2464, 24, 209, 333, 390, 16, 6141, 29}},
+      {8, {6, 7, 13, 18, 20, 25, 6, 13, 616, 24, 209, 333, 390, 6, 2203, 29}},
   };
-  static const char *names[] = {"P", "Q", "O_R", "O_W", "C_R", "C_W", "U", "R",
+  static const char *names[] = {"P", "Q", "O_R", "O_W", "C_R", "C_W", "U", "E", "R",
                                 "H", "F", "A", "I", "n", "S", "G"};
   for (int k = 0; k < 2; k++) {
     service_terms_t s = service_terms(timing_reset, worked[k].depth);
     const int64_t *got = &s.precharge;
     const int64_t *want = &worked[k].terms.precharge;
-    for (size_t term = 0; term < sizeof(names) / sizeof(names[0]); term++)
+    char line[256];
+    size_t used = (size_t)snprintf(line, sizeof(line), "age model: S at the reset registers, depth %d:", worked[k].depth);
+    for (size_t term = 0; term < sizeof(names) / sizeof(names[0]); term++) {
+      if (used < sizeof(line))
+        used += (size_t)snprintf(line + used, sizeof(line) - used, " %s %lld", names[term], (long long)got[term]);
       if (got[term] != want[term])
         report("S at the reset registers, depth %d: %s is %lld, the specification's example gives %lld",
                worked[k].depth, names[term], (long long)got[term], (long long)want[term]);
+    }
+    printf("%s\n", line);
   }
+  fflush(stdout);
 }
 
 static void service_work(void) {
