@@ -36,6 +36,8 @@ module rsd_case_runner #(
 
   // ROW COMMANDS ON THE PORT
   localparam int CMD_ACT = 0;
+  localparam int CMD_PRE = 1;
+  localparam int CMD_PREA = 2;
   localparam int CMD_REFPB = 3;
   localparam int CMD_REFAB = 4;
   localparam int CMD_SRE = 6;
@@ -401,6 +403,79 @@ module rsd_case_runner #(
     return act_count.exists(key) ? act_count[key] : 0;
   endfunction
 
+  // IRQ AND ROWS OPENED FOR A COLUMN
+  // While irq_check is on, the first clock with irq high fails the case. While act_served_check is on, a
+  // PRE of a bank after its ACT and before any column to it fails the case, unless the next row command of
+  // the bank is its REFpb or a REFab, which makes the PRE one of refresh. Every entry must be urgent from its
+  // acceptance for that check to hold, so a case arms it only with AGE_CAP at S.
+  bit irq_armed = 1'b0;
+  bit irq_seen = 1'b0;
+  bit act_armed = 1'b0;
+  bit act_open[NUM_PC][64];  // ACT seen and no column to the bank since
+  longint act_clock[NUM_PC][64];
+  longint pre_clock[NUM_PC][64];  // PRE after an ACT with no column, waiting for the next row command
+  int act_row[NUM_PC][64];
+  longint acts_served = 0;
+  longint pres_refresh = 0;
+  longint acts_closed = 0;
+
+  function automatic void act_check_clear();
+    for (int pc = 0; pc < NUM_PC; pc++)
+      for (int bank = 0; bank < 64; bank++) begin
+        act_open[pc][bank] = 1'b0;
+        pre_clock[pc][bank] = -1;
+      end
+    acts_served = 0;
+    pres_refresh = 0;
+    acts_closed = 0;
+  endfunction
+
+  always @(posedge tb_top.clk) begin
+    if (irq_armed && tb_top.rst_n && tb_top.irq && !irq_seen) begin
+      irq_seen = 1'b1;
+      case_error($sformatf("irq high in clock %0d", cycle));
+    end
+    if (!tb_top.rst_n) begin
+      act_check_clear();
+    end else if (act_armed) begin
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          automatic int port = pc * 2 + slot;
+          if (tb_top.phy_col_valid[port]) begin
+            automatic int bank = int'({tb_top.phy_col_sid[port*2+:2], tb_top.phy_col_bg[port*2+:2], tb_top.phy_col_ba[port*2+:2]});
+            if (act_open[pc][bank]) acts_served++;
+            act_open[pc][bank] = 1'b0;
+          end
+        end
+        if (tb_top.phy_row_valid[pc]) begin
+          automatic int bank = int'({tb_top.phy_row_sid[pc*2+:2], tb_top.phy_row_bg[pc*2+:2], tb_top.phy_row_ba[pc*2+:2]});
+          automatic int cmd = int'(tb_top.phy_row_cmd[pc*3+:3]);
+          if (cmd == CMD_REFAB || cmd == CMD_PREA) begin
+            for (int other = 0; other < 64; other++) begin
+              if (pre_clock[pc][other] >= 0) pres_refresh++;
+              pre_clock[pc][other] = -1;
+              act_open[pc][other] = 1'b0;
+            end
+          end else if (pre_clock[pc][bank] >= 0 && cmd == CMD_REFPB) begin
+            pres_refresh++;
+            pre_clock[pc][bank] = -1;
+          end else if (pre_clock[pc][bank] >= 0) begin
+            acts_closed++;
+            case_error($sformatf("PC%0d bank %0d row %0d opened in clock %0d and precharged in clock %0d with no column between, for no refresh",
+                                 pc, bank, act_row[pc][bank], act_clock[pc][bank], pre_clock[pc][bank]));
+            pre_clock[pc][bank] = -1;
+          end
+          if (cmd == CMD_PRE && act_open[pc][bank]) pre_clock[pc][bank] = longint'(cycle);
+          act_open[pc][bank] = (cmd == CMD_ACT);
+          if (cmd == CMD_ACT) begin
+            act_clock[pc][bank] = longint'(cycle);
+            act_row[pc][bank] = int'(tb_top.phy_row_row[pc*ROW_BITS+:ROW_BITS]);
+          end
+        end
+      end
+    end
+  end
+
   // ERRORS
   function automatic string where();
     return $sformatf("%s.case line %0d", case_name, current_line);
@@ -440,6 +515,7 @@ module rsd_case_runner #(
       "forget_debt": return args == 0;
       "expect_owed_at_update": return args == 1;
       "expect_age_checked", "expect_age_wait": return args == 1;
+      "throttle_writes", "irq_check", "act_served_check": return args == 1;
       default: return -1;
     endcase
   endfunction
@@ -1011,6 +1087,27 @@ module rsd_case_runner #(
       "throttle_reads": begin
         a = value_of(words[1], index);
         while (tb_top.u_axi.ar_queue.size() + rsd_model_reads_outstanding() >= a) @(posedge tb_top.clk);
+      end
+      "throttle_writes": begin
+        a = value_of(words[1], index);
+        while (tb_top.u_axi.aw_queue.size() + rsd_model_writes_outstanding() >= a) @(posedge tb_top.clk);
+      end
+      "irq_check": begin
+        irq_armed = value_of(words[1], index) != 0;
+        irq_seen = 1'b0;
+      end
+      // Off, it fails unless some ACT was followed by a column of its bank
+      "act_served_check": begin
+        if (value_of(words[1], index) != 0) begin
+          act_check_clear();
+          act_armed = 1'b1;
+        end else begin
+          act_armed = 1'b0;
+          if (acts_served == 0) case_error("no ACT followed by a column of its bank was checked");
+          else
+            note("case", $sformatf("%s %0d ACTs followed by a column of their bank, %0d closed first for refresh, %0d closed first for no refresh",
+                                   where(), acts_served, pres_refresh, acts_closed));
+        end
       end
       "read_limit": read_limit = int'(value_of(words[1], index));
       "no_accept": begin
