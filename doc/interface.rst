@@ -180,15 +180,15 @@ PHY contract
   after it has started. That bank is refreshed once the update ends, like a bank that a tick forces while
   ctrl_update_req is set. The quiesce therefore takes at most 96 clocks from its start to ctrl_update_req
   whatever refresh does, and this is the figure that the service time of the age cap counts for it. Waiting
-  for those banks would add up to the 800 clocks of the refresh terms below to each quiesce, which would
-  leave the default age cap without a bound at depth 32.
+  for those banks would add up to the 420 clocks of the refresh terms below to each quiesce that the
+  service time counts.
 
 Update acknowledge bound
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The ack bound is a fixed figure for each supported size. It holds for every PHY request, whatever the
 traffic and the temperature, with the default timing set and with any timing registers in which tRAS, tRP,
-WR to PRE, tRFCpb and tRFCab are no longer and tREFI is no shorter than in the default set:
+WR to PRE, tRFCpb, tRFCab and tRREFD are no longer and tREFI is no shorter than in the default set:
 
 ====== ===========
 Banks  Ack bound
@@ -204,11 +204,13 @@ clock r is the clock after ctrl_update_req drops, and for the rise of ctrl_updat
 clock (see the PHY contract).
 
 We derive the figures from a per-PC bound of r + 96 + X, where X is the larger over the two PCs of
-140 A + 8 B + 64 (K - 1), counted from clock r up to the ack:
+140 A + 10 B + 64 (K - 1) + W, counted from clock r up to the ack:
 
 - A is the number of REFab the PC issues,
 - B is the number of forced REFpb it issues,
-- K is the largest number of those REFpb that go to one bank (one when B is zero).
+- K is the largest number of those REFpb that go to one bank (one when B is zero),
+- W is the number of clocks after clock r in which the tRFCab of a REFab issued before clock r still runs
+  (zero when there is none).
 
 With no refresh before the ack the bound is 96 clocks. The refresh terms come from these steps.
 
@@ -220,38 +222,44 @@ With no refresh before the ack the bound is 96 clocks. The refresh terms come fr
   rsd_init sees that no bank is forced, and rsd_init then waits its drain clocks.
 - For a controller update, refresh and drain can run in series. A bank forced at the due clock is refreshed
   while traffic still runs, the update starts 2 clocks after its last forced REFpb, and the quiesce then
-  drains. The refresh terms below are the same. The once-per-update waits (33 clocks) then add to the
+  drains. The refresh terms below are the same. The once-per-update waits (34 clocks) then add to the
   drain instead of running alongside it. The drain alone takes the stop and pick pipeline, the read
-  latency of at most 24 clocks and the 4 drain clocks of rsd_init, which is well under the 63 clocks that
-  leave room for the 33 in the 96.
-- The refresh requests of one PC reach the port at least 4 clocks apart, because an acknowledged request is
-  masked while the moved debt passes the three pick stages. tRREFD (7 slots) is shorter than this spacing and
-  never adds to it.
-- A forced bank that is open needs a PRE before its REFpb, so a REFpb costs at most two requests, 8 clocks.
-  Refresh never precharges an unforced bank.
-- Four waits come once per update. The unforced REFpb of clock r + 1 takes 4 clocks. The first PRE can wait
+  latency of at most 24 clocks and the 4 drain clocks of rsd_init, which is well under the 62 clocks that
+  leave room for the 34 in the 96.
+- An acknowledged refresh request is masked while the moved debt passes the three pick stages, and the
+  scheduler takes the next one in the clock before it reaches the port. The next refresh command of a PC
+  therefore reaches the port 5 clocks after the last one when its bank is ready. A REFpb that waits for
+  tRREFD after the REFpb before it comes 3 clocks after tRREFD ends, 7 clocks after that REFpb in the default
+  set.
+- A forced bank that is open needs a PRE before its REFpb, so a REFpb costs at most two commands, 10 clocks.
+  After a REFab every bank is closed, so each forced REFpb then costs one command. Only the one ACT that can
+  still go out in clock r + 1 opens a bank again, which adds one PRE. Refresh never precharges an unforced
+  bank.
+- Four waits come once per update. The unforced REFpb of clock r + 1 takes 5 clocks. The first PRE can wait
   13 clocks, for tRAS after an ACT issued just before its bank turned forced or for tWR after a WR still in
-  the scheduler pipeline at the stop. The last REFpb waits tRP (6 clocks) and the three pick stages after
-  its PRE, and the ack follows 7 clocks later. These 33 clocks fit in the 96, which the drain path needs for
+  the scheduler pipeline at the stop. The last REFpb comes at most 9 clocks after its PRE (tRP and the
+  pick), and the ack follows 7 clocks later. These 34 clocks fit in the 96, which the drain path needs for
   the read latency limit of 24 clocks and the stop and drain pipeline.
 - A bank that needs more than one REFpb waits tRFCpb (64 clocks) between them. With many forced banks the
   requests of the other banks fill that time, but with one or two forced banks the pipeline idles, so each
   REFpb past the first of the most refreshed bank adds 64 clocks.
 - Each REFab can wait tRFCab (140 clocks) for the REFab before it, and the first one for the last REFab of
-  the initialization table or for the tRFCpb of the unforced REFpb.
+  the initialization table or for the tRFCpb of the unforced REFpb. A REFab issued before clock r holds
+  every later command of the PC until its tRFCab ends, which W counts. W is below 140 clocks.
 
-At most half the banks of a PC pay by REFpb before the ack, because above that count the all-bank fallback
-takes over and pays by REFab. Back-to-back updates at the 4x rate can leave a bank two ticks above the forced
-level, which needs three REFpbs or three REFabs. The worst cases in the default set are these, and the ack
-bound of each size is the larger of the two:
+At most 8 banks of a PC pay by REFpb before the ack, because with more than 8 banks forced the all-bank
+fallback takes over and pays by REFab. Back-to-back updates at the 4x rate can leave a bank two ticks above the
+forced level, which needs three REFpbs or three REFabs. A REFab before clock r pays one of them, so with W
+above zero A and K are at most 2, and X stays below the 420 clocks of three REFabs. The worst cases in the
+default set are these, and each is within the ack bound of its size:
 
-====== ==================================== ======================== ===========
-Banks  Paid by REFpb (half the banks, K 3)  Paid by REFab (A 3)      Ack bound
-====== ==================================== ======================== ===========
-16     416 clocks (B 24)                    516 clocks               516 clocks
-32     608 clocks (B 48)                    516 clocks               608 clocks
-48     800 clocks (B 72)                    516 clocks               800 clocks
-====== ==================================== ======================== ===========
+====== ============================== ======================== ===========
+Banks  Paid by REFpb (8 banks, K 3)   Paid by REFab (A 3)      Ack bound
+====== ============================== ======================== ===========
+16     464 clocks (B 24)              516 clocks               516 clocks
+32     464 clocks (B 24)              516 clocks               608 clocks
+48     464 clocks (B 24)              516 clocks               800 clocks
+====== ============================== ======================== ===========
 
 While refresh cannot keep up with the ticks (a debt outside -8 to +8, see Debt bound), the first forced
 REFpb or REFab before the ack starts a yield in which no bank is forced, so the ack waits for at most one
@@ -721,16 +729,16 @@ which it is legal, ahead of every queued row command, and keeps ACT and column c
 while the oldest urgent entry needs an ACT to another closed bank (see urgency). An unforced request takes the row slot only when no queued row
 command wants it.
 
-When more than half the banks are at the forced level and every bank is above -8, the unit holds every bank
-and issues a PREA (when a bank is open) and then a REFab, both forced.
+When more than 8 banks are at the forced level and every bank is above -8, the unit holds every bank and
+issues a PREA (when a bank is open) and then a REFab, both forced.
 
 Debt bound
 ~~~~~~~~~~
 
 A bank is forced at 6 and the limit is 8, so it must take a REFpb or a REFab before the third tick after the
 one that forced it. Because ticks are at least one 4x interval apart (390 clocks), this leaves at least 1,170
-clocks. Outside an update the unit can refresh every forced bank of the largest configuration in a small part
-of that time (48 REFpbs at tRREFD, or one PREA and REFab). Updates delay the refresh only within these limits:
+clocks. Outside an update the unit refreshes every forced bank in a small part of that time (at most 8 PREs
+and REFpbs, or one PREA and REFab). Updates delay the refresh only within these limits:
 
 - A PHY-initiated update is acknowledged only once no bank is forced, and the PHY holds it for at most 1 us
   (400 clocks).

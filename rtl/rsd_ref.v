@@ -43,8 +43,9 @@ module rsd_ref #(
 
   localparam integer BANK_IDX_W = $clog2(NUM_BANKS);
   localparam integer IDLE_W = 16;
-  localparam integer HALF_BANKS_INT = NUM_BANKS / 2;
-  localparam [BANK_IDX_W:0] HALF_BANKS = HALF_BANKS_INT[BANK_IDX_W:0];
+  // Below nine banks the limit is clipped to fit the count, and the fallback never starts.
+  localparam integer FALLBACK_INT = RSD_FALLBACK_BANKS < NUM_BANKS ? RSD_FALLBACK_BANKS : NUM_BANKS;
+  localparam [BANK_IDX_W:0] FALLBACK_BANKS = FALLBACK_INT[BANK_IDX_W:0];
 
   // Debt levels of the refresh policy
   localparam signed [RSD_DEBT_W-1:0] DEBT_FORCED = 5'sd6;
@@ -317,7 +318,7 @@ module rsd_ref #(
   reg [NUM_BANKS-1:0] forced_q;
   reg [NUM_BANKS-1:0] owed_q;
   reg [NUM_BANKS-1:0] floor_q;  // at -8, so a REFab must wait
-  reg more_than_half_q;
+  reg many_forced_q;  // more banks forced than the fallback limit
   reg entry_refab_q;  // enough banks owe for an entry to pay with REFab
   reg [BANK_IDX_W:0] forced_count;
   reg [BANK_IDX_W:0] owed_count;
@@ -336,7 +337,7 @@ module rsd_ref #(
       forced_q <= {NUM_BANKS{1'b0}};
       owed_q <= {NUM_BANKS{1'b0}};
       floor_q <= {NUM_BANKS{1'b0}};
-      more_than_half_q <= 1'b0;
+      many_forced_q <= 1'b0;
       entry_refab_q <= 1'b0;
     end else begin
       for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
@@ -344,7 +345,7 @@ module rsd_ref #(
         owed_q[bank]   <= debt_q[bank] >= DEBT_OWED;
         floor_q[bank]  <= debt_q[bank] <= DEBT_MIN;
       end
-      more_than_half_q <= forced_count > HALF_BANKS;
+      many_forced_q <= forced_count > FALLBACK_BANKS;
       entry_refab_q <= owed_count > ENTRY_REFAB_BANKS;
     end
   end
@@ -376,7 +377,7 @@ module rsd_ref #(
 
   wire [NUM_BANKS-1:0] forced_live = yielding ? {NUM_BANKS{1'b0}} : forced_q;
   wire any_owed = |owed_q;
-  wire all_bank_mode = more_than_half_q && !(|floor_q) && !yielding;
+  wire all_bank_mode = many_forced_q && !(|floor_q) && !yielding;
   wire all_bank_pay = entry_refab_q && !(|floor_q);
 
   // PICK STAGE 1
@@ -609,7 +610,7 @@ module rsd_ref #(
         if (all_bank_pay) begin
           req_valid_next = 1'b1;
           req_cmd_next = (|bk_open) ? RSD_CMD_PREA : RSD_CMD_REFAB;
-          req_quiesce_ok_next = more_than_half_q && !yielding;
+          req_quiesce_ok_next = many_forced_q && !yielding;
         end else begin
           req_valid_next = pick_found && top_key_s2 > LEVEL_ZERO;
           req_quiesce_ok_next = top_key_s2 >= KEY_FORCED;

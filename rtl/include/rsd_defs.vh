@@ -86,6 +86,11 @@ localparam [RSD_POLICY_W-1:0] RSD_POLICY_CLOSED = 2'd0;
 localparam [RSD_POLICY_W-1:0] RSD_POLICY_OPEN = 2'd1;
 localparam [RSD_POLICY_W-1:0] RSD_POLICY_ADAPTIVE = 2'd2;
 
+// ALL-BANK FALLBACK
+// A PC falls back to PREA and REFab when more than this many of its banks are forced. A forced
+// burst of up to eight REFpbs costs a waiting bank no more than the fallback at every bank count.
+localparam integer RSD_FALLBACK_BANKS = 8;
+
 // PHY CONTRACT
 localparam integer RSD_PHY_WDATA_LAT = 2;  // clocks from WR on the port to its data on the port
 localparam integer RSD_PHY_RD_LAT_MIN = 4;  // clocks from RD on the port to its data

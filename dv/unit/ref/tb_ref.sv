@@ -35,6 +35,9 @@ module tb_ref;
   // tRFCab over tRREFD in slots of the default set, 280 / 7
   localparam int ENTRY_REFAB_BANKS = 40;
 
+  // The fallback starts with more than this many banks at the forced level
+  localparam int FALLBACK_BANKS = 8;
+
   // Check windows in clocks
   localparam int W_REQ = 5;  // a request may reflect state this old
   localparam int W_OUT = 3;  // status outputs follow within this time
@@ -340,7 +343,7 @@ module tb_ref;
   function automatic bit fallback_due();
     bit floor_hit = 0;
     for (int b = 0; b < NB; b++) floor_hit |= (debt[b] <= DEBT_MIN);
-    return forced_count() > NB / 2 && !floor_hit && !yielding();
+    return forced_count() > FALLBACK_BANKS && !floor_hit && !yielding();
   endfunction
 
   function automatic int interval();
@@ -602,7 +605,7 @@ module tb_ref;
       end
       RSD_CMD_PREA, RSD_CMD_REFAB: begin
         if (!ever_fb(W_REQ) && !ever_sr_activity(W_REQ))
-          fail($sformatf("%s without more than half the banks forced", cmd_name(cmd)));
+          fail($sformatf("%s without more than %0d banks forced", cmd_name(cmd), FALLBACK_BANKS));
         // an entry pays with REFab only while more than tRFCab over tRREFD banks owe
         if (cmd == RSD_CMD_REFAB && !ever_fb(W_REQ) && max_owed(W_REQ) <= ENTRY_REFAB_BANKS)
           fail($sformatf("REFab of an entry with at most %0d banks owed", max_owed(W_REQ)));
@@ -726,7 +729,8 @@ module tb_ref;
 
   function automatic string describe_due();
     if (in_sr) return "no SRX request with a queued request or the self-refresh request dropped";
-    if (fallback_due()) return "no PREA or REFab request with more than half the banks forced";
+    if (fallback_due())
+      return $sformatf("no PREA or REFab request with more than %0d banks forced", FALLBACK_BANKS);
     for (int b = 0; b < NB; b++) begin
       if (debt[b] >= DEBT_FORCED && bk_open[b] && !yielding())
         return $sformatf("no PRE request for open forced bank %0d", b);
@@ -1340,21 +1344,43 @@ module tb_ref;
   endtask
 
   // ALL-BANK FALLBACK
-  // More than half the banks are monopolized and the rest idle at -7, so the hogged banks reach
-  // the forced level together and a REFab takes the idle ones to -8.
+  // Row-hit streams keep some banks open and the rest idle at -7, so the hogged banks reach the
+  // forced level together. Eight hogged banks are paid by PRE and REFpb at every tick, and nine
+  // start the fallback, whose REFab takes the idle banks to -8. Every legal unforced refresh is
+  // granted, so that the idle banks of 48 keep up and never join the forced ones.
   task automatic test_fallback();
+    int refab_before;
+    int pre_before;
     arrive_pct = 0;
     grant_pct = 100;
     refi_set = 1600;
     wait_ready();
     clocks(6000);
     wait_mid_interval();
-    hog_banks(NB / 2 + 1);
+    hog_banks(FALLBACK_BANKS);
     act_pct = 100;
     row_pct = 100;
-    grant_pct = 5;
+    refab_before = n_refab;
+    pre_before = n_forced_pre;
     clocks(30000);
-    if (n_refab < 8) fail($sformatf("only %0d REFab", n_refab));
+    if (n_refab != refab_before)
+      fail($sformatf("%0d REFab with %0d banks forced at each tick", n_refab - refab_before,
+                     FALLBACK_BANKS));
+    if (n_forced_pre - pre_before < 10 * FALLBACK_BANKS)
+      fail($sformatf("only %0d forced PRE with %0d banks forced at each tick",
+                     n_forced_pre - pre_before, FALLBACK_BANKS));
+
+    release_banks();
+    act_pct = 50;
+    clocks(6000);
+    wait_mid_interval();
+    hog_banks(FALLBACK_BANKS + 1);
+    act_pct = 100;
+    refab_before = n_refab;
+    clocks(30000);
+    if (n_refab - refab_before < 8)
+      fail($sformatf("only %0d REFab with %0d banks forced at each tick", n_refab - refab_before,
+                     FALLBACK_BANKS + 1));
     release_banks();
     for (int b = 0; b < NB; b++) bank_weight[b] = 1;
     arrive_pct = 30;
@@ -1436,14 +1462,15 @@ module tb_ref;
   endtask
 
   // RATE STEPS
-  // Half the banks are kept open by row-hit streams, so each of them owes 5 just before a tick,
-  // is forced by it and is paid by PRE and REFpb, not by the fallback. The other half is idle. A step up late in an interval must give one tick,
-  // never the ticks the longer interval would owe at the new rate.
+  // Eight banks are kept open by row-hit streams, so each of them owes 5 just before a tick, is
+  // forced by it and is paid by PRE and REFpb, not by the fallback. The other banks are idle. A
+  // step up late in an interval must give one tick, never the ticks the longer interval would owe
+  // at the new rate.
   task automatic test_rate_step();
     int from_temp[6] = '{40, 40, 90, 40, 88, 40};
     int to_temp[6] = '{99, 90, 99, 99, 96, 99};
     int late[6] = '{1, 2, 3, 5, 40, 200};
-    hog_banks(NB / 2);
+    hog_banks(FALLBACK_BANKS);
     act_pct = 100;
     row_pct = 100;
     grant_pct = 100;
