@@ -534,7 +534,7 @@ oldest urgent entry needs an ACT (see urgency). An unforced one waits until none
 Age cap
 -------
 
-Every request completes within the age cap, a register of 4,096 clocks by default. The wait of a request is
+Every request completes within the age cap, a register of 8,192 clocks by default. The wait of a request is
 the number of counted clocks after the clock in which its chunk is accepted into a PC queue and before the
 clock of its last column command. A column served by a forwarding copy counts as issued in the clock its copy
 completes. A request whose wait reaches the cap while it still has a column to issue sets the sticky AGE_CAP
@@ -611,9 +611,11 @@ O_W, write row open          h(max(tRAS, tRCD + 3 c + WR to PRE))
 L, ACT spacing               max(h(tRC), h(max(tRRDL, tRRDS)), h(tFAW))
 C_R and C_W, row cycles      max(L, O_R + Q) and max(L, O_W + Q)
 U, turnaround                h(max(WR to RD same group, WR to RD other group, RD to WR))
-R, rows                      D x max(C_R + C_W + 2 U, 2 M)
+E, window extension          h(tRCD + 3 c) + 4
+R, rows                      D x max(C_R + C_W + 2 U, 2 M + E)
 H, bank free for refresh     max(h(tRC), max(O_R, O_W) + P)
-F, refresh per tick          H + max(h(tRREFD) + h(tRFCpb), h(tRFCab)) + M
+T, forced burst              8 x (5 + max(5, h(tRREFD) + 3)) + h(tRREFD) + h(tRFCpb)
+F, refresh per tick          H + max(T, h(tRFCab)) + M + E
 A, events that come once     h(tRFCab) + 1 + 2 x 96
 I, 4x tick interval          tREFI shifted right by three bits
 G, one chunk in a window     max(h(max(tRAS, tRTP, WR to PRE)) + Q, h(tRC)) + h(tRCD + 3 c)
@@ -629,28 +631,34 @@ The terms come from these steps:
   PRE, and an entry whose row it closes is counted in its own turn, so every chunk is counted once.
 - Each of the at most D chunks of the entry's direction, its own included, costs one row cycle of each
   direction with their turnarounds while the two directions are served in turn. When both directions hold
-  urgent entries it costs one window of each direction instead. A chunk started in a window ends in it when
-  G is 30 or less, because the other direction's urgent entries do not precharge its row while the mode is
-  its direction.
-- No refresh of another bank starts while the oldest urgent entry waits for its ACT. The scheduler sees that
-  wait up to three clocks after the bank closes or the entry becomes the oldest, so a REFpb issued in that
-  time holds the ACT for tRREFD. The ACT therefore comes within Q clocks of the later of those two events,
-  unless L holds it longer.
-- Each tick costs the bank at most one forced REFpb or one all-bank fallback, never both, because a bank
-  reaches the forced level only at a tick and a REFab lowers every bank. A forced REFpb closes the row, waits
-  tRP, tRC and tRREFD after the REFpb of another bank, and runs tRFCpb. The fallback closes every bank and
-  runs tRFCab. Under load the fallback can follow every tick, because banks that stay open, or that unforced
-  refresh does not reach, come to the forced level together. The window in which either starts is lost as
-  well. A window of S clocks holds at most floor(S / I) + 1 ticks, so n ticks cover S exactly when S < n I.
+  urgent entries it costs one window of each direction instead. A chunk whose ACT goes out in a window ends
+  in it, because the window extends by at most E for it. A window with an extension completes two chunks of
+  its direction, because the first chunk of a window ends within the dwell when G is 30 or less. The own
+  direction therefore costs M per chunk and the other direction M + E.
+- Unforced refresh waits while the oldest urgent entry needs an ACT. The scheduler sees that need up to three
+  clocks after the bank closes or the entry becomes the oldest, so a REFpb issued in that time holds the ACT
+  for tRREFD. The ACT therefore comes within Q clocks of the later of those two events, unless L or forced
+  refresh holds it longer.
+- Each tick costs the bank at most one forced burst or one all-bank fallback, never both, because a bank
+  reaches the forced level only at a tick and a REFab lowers every bank. A tick that forces more than 8 banks
+  starts the fallback, so a burst refreshes at most 8 banks, each with at most a PRE and a REFpb. Forced
+  refresh takes the row slot ahead of every queued row command, so the burst runs at the pace of the refresh
+  unit given under the update acknowledge bound. The tRP after each PRE runs under the commands of other
+  banks, except for the first bank, which H counts. The waiting bank may come last and then runs tRFCpb.
+  The fallback closes every bank and runs tRFCab. Under load the fallback can follow every tick, because
+  banks that stay open, or that unforced refresh does not reach, come to the forced level together. The
+  window in which either starts is lost as well, with its extension. A window of S clocks holds at most
+  floor(S / I) + 1 ticks, so n ticks cover S exactly when S < n I.
 - At most once within S come a self-refresh entry whose SRE waits for the REFab paid before it
   (h(tRFCab) + 1) and two controller-update quiesces of 96 clocks. A controller-initiated quiesce waits for no
   refresh (see the PHY contract), so a tick inside it cannot make it longer.
 
-With the default registers P = 6, Q = 7, O_R = 13, O_W = 18, C_R = 20, C_W = 25 and U = 6, so a pair of row
-cycles takes 57 clocks, less than the 64 of two windows. At depth 32, R = 2,048, H = 24, F = 196, A = 333 and
-I = 390, and n = 13 gives S = 2,381 + 2,548 = 4,929 < 5,070. This is above the default cap, so at depth 32 the
-default registers give no bound until AGE_CAP is raised to S or more. At depth 8, R = 512 and n = 5 gives
-S = 1,825, and with the default cap an entry turns urgent after 2,271 clocks. G is 29 clocks.
+With the default registers P = 6, Q = 7, O_R = 13, O_W = 18, C_R = 20, C_W = 25, U = 6 and E = 13, so a pair of
+row cycles takes 57 clocks, less than the 77 of two windows with one extension. At depth 32, R = 2,464,
+H = 24, T = 164, F = 233, A = 333 and I = 390, and n = 18 gives S = 2,797 + 4,194 = 6,991 < 7,020. At depth 16,
+R = 1,232 and n = 10 give S = 3,895, and at depth 8, R = 616 and n = 7 give S = 2,580. The default cap
+therefore gives a bound at every supported size, and an entry turns urgent after 1,201 clocks at depth 32,
+4,297 at depth 16 and 5,612 at depth 8. G is 29 clocks.
 
 The controller computes S from the registers. It is ready at most 40 clocks after the last timing write, and
 until then the threshold is zero, which makes every entry urgent.

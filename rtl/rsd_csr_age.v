@@ -32,19 +32,26 @@ module rsd_csr_age #(
   `include "rsd_timing.vh"
   `include "rsd_regs.vh"
 
-  localparam integer SPAN_W = RSD_TIMER_W + 3;  // sums of up to five timings
-  localparam integer SERVICE_W = 18;
+  localparam integer SPAN_W = RSD_TIMER_W + 4;  // holds the tick cost at the largest registers
+  localparam integer SERVICE_W = 19;
   localparam integer INTERVAL_W = 24;
   localparam integer TICK_W = 5;
   localparam [SERVICE_W-1:0] SERVICE_NONE = {SERVICE_W{1'b1}};
   localparam [SERVICE_W-1:0] DEPTH = QUEUE_DEPTH[SERVICE_W-1:0];
   localparam [SPAN_W-1:0] WINDOW = RSD_MODE_WINDOW[SPAN_W-1:0];
-  localparam [SPAN_W-1:0] WINDOW_PAIR = 2 * WINDOW;
+  localparam integer WINDOW_EXTENDED_INT = RSD_MODE_WINDOW + RSD_EXTEND_SLACK;
+  localparam [SPAN_W-1:0] WINDOW_EXTENDED = WINDOW_EXTENDED_INT[SPAN_W-1:0];
   localparam [SPAN_W-1:0] REACH = RSD_WINDOW_REACH[SPAN_W-1:0];
   localparam [SPAN_W-1:0] PRECHARGE_MIN = RSD_PRECHARGE_MIN_SL[SPAN_W-1:0];
   localparam [SPAN_W-1:0] COLUMN_GAP_MIN = 2;  // slots, one clock
-  // A REFpb of another bank can still come three clocks after the bank of the oldest urgent entry
-  // closes, because the refresh hold sees that bank three clocks late.
+  localparam [SPAN_W-1:0] REQUEST_GAP = RSD_REFRESH_REQUEST_GAP[SPAN_W-1:0];
+  localparam integer REQUEST_GAP_SLOTS_INT = 2 * RSD_REFRESH_REQUEST_GAP;
+  localparam [SPAN_W-1:0] REQUEST_GAP_SLOTS = REQUEST_GAP_SLOTS_INT[SPAN_W-1:0];
+  localparam integer PICK_LAG_SLOTS_INT = 2 * RSD_REFRESH_PICK_LAG;
+  localparam [SPAN_W-1:0] PICK_LAG_SLOTS = PICK_LAG_SLOTS_INT[SPAN_W-1:0];
+  localparam [SPAN_W-1:0] BURST_BANKS = RSD_FALLBACK_BANKS[SPAN_W-1:0];
+  // An unforced REFpb of another bank can still come three clocks after the bank of the oldest
+  // urgent entry closes, because the scheduler sees the urgent ACT three clocks late.
   localparam [SPAN_W-1:0] REFRESH_LAG = 6;  // slots
   // Two controller-update quiesces and the clock of the SRE
   localparam integer FIXED_INT = 2 * RSD_UPDATE_ACK_MAX + 1;
@@ -185,6 +192,7 @@ module rsd_csr_age #(
   reg [SPAN_W-1:0] rfcpb_s2;
   reg [SPAN_W-1:0] rfcab_s2;
   reg [SPAN_W-1:0] rrefd_s2;
+  reg [SPAN_W-1:0] burst_step_s2;  // PRE and REFpb of one bank in a forced burst
   reg [RSD_REFI_W-1:0] tick_clocks_s2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -201,6 +209,7 @@ module rsd_csr_age #(
       rfcpb_s2 <= {SPAN_W{1'b0}};
       rfcab_s2 <= {SPAN_W{1'b0}};
       rrefd_s2 <= {SPAN_W{1'b0}};
+      burst_step_s2 <= {SPAN_W{1'b0}};
       tick_clocks_s2 <= {RSD_REFI_W{1'b0}};
     end else begin
       read_open_s2 <= clocks(larger(ras_s1, read_span_s1));
@@ -215,6 +224,7 @@ module rsd_csr_age #(
       rfcpb_s2 <= clocks(rfcpb_s1);
       rfcab_s2 <= clocks(rfcab_s1);
       rrefd_s2 <= clocks(rrefd_s1);
+      burst_step_s2 <= clocks(larger(rrefd_s1 + PICK_LAG_SLOTS, REQUEST_GAP_SLOTS)) + REQUEST_GAP;
       tick_clocks_s2 <= tick_clocks_s1;
     end
   end
@@ -225,7 +235,8 @@ module rsd_csr_age #(
   reg [SPAN_W-1:0] bank_free_s3;  // close an open row and meet tRC for a refresh
   reg [SPAN_W-1:0] chunk_reach_s3;  // first chunk of a window
   reg [SPAN_W-1:0] turn_s3;
-  reg [SPAN_W-1:0] refresh_s3;  // forced REFpb after another bank's, or the fallback REFab
+  reg [SPAN_W-1:0] refresh_s3;  // forced burst ending with the bank's REFpb, or the fallback REFab
+  reg [SPAN_W-1:0] window_long_s3;  // a window with its extension
   reg [SPAN_W-1:0] rfcab_s3;
   reg [RSD_REFI_W-1:0] tick_clocks_s3;
   wire [SPAN_W-1:0] row_floor = larger(row_cycle_s2, act_gap_s2);
@@ -239,6 +250,7 @@ module rsd_csr_age #(
       chunk_reach_s3 <= {SPAN_W{1'b0}};
       turn_s3 <= {SPAN_W{1'b0}};
       refresh_s3 <= {SPAN_W{1'b0}};
+      window_long_s3 <= {SPAN_W{1'b0}};
       rfcab_s3 <= {SPAN_W{1'b0}};
       tick_clocks_s3 <= {RSD_REFI_W{1'b0}};
     end else begin
@@ -247,7 +259,8 @@ module rsd_csr_age #(
       bank_free_s3 <= larger(row_cycle_s2, open_longest + precharge_s2);
       chunk_reach_s3 <= larger(row_cycle_s2, close_wait_s2 + act_wait_s2) + col_reach_s2;
       turn_s3 <= turn_s2;
-      refresh_s3 <= larger(rrefd_s2 + rfcpb_s2, rfcab_s2);
+      refresh_s3 <= larger(burst_step_s2 * BURST_BANKS + rrefd_s2 + rfcpb_s2, rfcab_s2);
+      window_long_s3 <= col_reach_s2 + WINDOW_EXTENDED;
       rfcab_s3 <= rfcab_s2;
       tick_clocks_s3 <= tick_clocks_s2;
     end
@@ -255,6 +268,7 @@ module rsd_csr_age #(
 
   // STAGE 4: SERVICE TERMS
   reg [SPAN_W-1:0] pair_s4;  // one chunk of each direction with their turnarounds
+  reg [SPAN_W-1:0] window_pair_s4;  // one window of each direction, one of them extended
   reg [SPAN_W-1:0] tick_cost_s4;  // forced refresh of the bank or the fallback, per tick
   reg [SPAN_W-1:0] once_s4;  // self-refresh entry and quiesces
   reg window_fits_s4;
@@ -263,13 +277,15 @@ module rsd_csr_age #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pair_s4 <= {SPAN_W{1'b0}};
+      window_pair_s4 <= {SPAN_W{1'b0}};
       tick_cost_s4 <= {SPAN_W{1'b0}};
       once_s4 <= {SPAN_W{1'b0}};
       window_fits_s4 <= 1'b0;
       tick_clocks_s4 <= {RSD_REFI_W{1'b0}};
     end else begin
       pair_s4 <= read_cycle_s3 + write_cycle_s3 + (turn_s3 << 1);
-      tick_cost_s4 <= bank_free_s3 + refresh_s3 + WINDOW;
+      window_pair_s4 <= window_long_s3 + WINDOW;
+      tick_cost_s4 <= bank_free_s3 + refresh_s3 + window_long_s3;
       once_s4 <= rfcab_s3 + FIXED_CLOCKS;
       window_fits_s4 <= chunk_reach_s3 <= REACH;
       tick_clocks_s4 <= tick_clocks_s3;
@@ -278,13 +294,13 @@ module rsd_csr_age #(
 
   // STAGE 5: ROW TERM
   // Every chunk of the entry's direction costs one row cycle pair, or one window of each
-  // direction when both directions hold urgent entries.
+  // direction when both directions hold urgent entries, the other direction's extended.
   reg [SERVICE_W-1:0] rows_s5;
   reg [SERVICE_W-1:0] once_s5;
   reg [SERVICE_W-1:0] tick_cost_s5;
   reg window_fits_s5;
   reg [SERVICE_W-1:0] tick_clocks_s5;
-  wire [SPAN_W-1:0] chunk_cost = larger(pair_s4, WINDOW_PAIR);
+  wire [SPAN_W-1:0] chunk_cost = larger(pair_s4, window_pair_s4);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -52,6 +52,14 @@ localparam integer RSD_NUM_ERRORS = 5;
 // 30 of them for the commands of one chunk.
 localparam integer RSD_MODE_WINDOW = 32;
 localparam integer RSD_WINDOW_REACH = 30;
+// A window extension lasts at most the column reach of one chunk (tRCD and three column gaps)
+// and this many clocks more.
+localparam integer RSD_EXTEND_SLACK = 4;
+// In a forced burst the next refresh command of a PC reaches the port this many clocks after the
+// last one when its bank is ready, and a REFpb that waits for tRREFD comes RSD_REFRESH_PICK_LAG
+// clocks after tRREFD ends, because the refresh unit picks from bank flags three stages old.
+localparam integer RSD_REFRESH_REQUEST_GAP = 5;
+localparam integer RSD_REFRESH_PICK_LAG = 3;
 localparam integer RSD_PRECHARGE_MIN_SL = 6;  // slots a closed bank counts as precharging
 localparam integer RSD_SERVICE_TICKS_MAX = 32;  // 4x ticks a service time may span
 
@@ -73,7 +81,7 @@ localparam integer RSD_CNT_BUSY_SLOTS = 11;
 localparam [7:0] RSD_TEMP_2X_RESET = 8'd85;
 localparam [7:0] RSD_TEMP_4X_RESET = 8'd95;
 localparam [3:0] RSD_TEMP_HYST_RESET = 4'd2;
-localparam integer RSD_AGE_CAP_RESET = 4096;
+localparam integer RSD_AGE_CAP_RESET = 8192;
 localparam integer RSD_RMW_RESERVE_RESET = 2;
 localparam integer RSD_IDLE_CLOSE_RESET = 64;
 localparam integer RSD_INIT_LEN_RESET = 12;

@@ -26,6 +26,11 @@ module tb_ctl;
   localparam int WINDOW = 32;  // clocks of one direction when both hold urgent entries
   localparam int WINDOW_REACH = 30;
   localparam int QUIESCE_CLOCKS = 96;
+  localparam int AGE_CAP_RESET = 8192;
+  localparam int FALLBACK_BANKS = 8;  // the most banks that pay by REFpb at one tick
+  localparam int REQUEST_GAP = 5;  // clocks between two refresh commands of a PC in a burst
+  localparam int PICK_LAG = 3;  // clocks from the end of tRREFD to a REFpb that waits for it
+  localparam int EXTEND_SLACK = 4;  // clocks a window extension adds to the column reach
   // Clocks from a write of a timing, AGE_CAP, UPDATE_INTERVAL or CTRL to a settled threshold and
   // AGE_BOUND error, the longest search of 32 ticks included.
   localparam int SERVICE_SETTLE = 45;
@@ -389,7 +394,7 @@ module tb_ctl;
     m_temp = 'h2_5f55;
     m_sr_idle = 0;
     m_watermark = ((QUEUE_DEPTH / 4) << 8) | (QUEUE_DEPTH * 3 / 4);
-    m_age_cap = 4096;
+    m_age_cap = AGE_CAP_RESET;
     m_rmw_reserve = 2;
     m_interval = 0;
     kept_interval = -1;
@@ -553,9 +558,14 @@ module tb_ctl;
     int turn = half(most(most(wr2rdl, wr2rds), rd2wr));
     int pair = read_cycle + write_cycle + 2 * turn;
     int bank_free = most(half(rc), most(read_open, write_open) + precharge);
-    // a forced REFpb of the bank or the all-bank fallback, whichever costs more, at every tick
-    int tick_cost = bank_free + most(half(rrefd) + half(rfcpb), half(rfcab)) + WINDOW;
-    int base = QUEUE_DEPTH * most(pair, 2 * WINDOW) + half(rfcab) + 1 + 2 * QUIESCE_CLOCKS;
+    // a window that an urgent chunk extends
+    int extension = half(span) + EXTEND_SLACK;
+    // a forced burst of up to eight banks, two requests each, with the waiting bank last, or the
+    // all-bank fallback, whichever costs more, at every tick
+    int burst = FALLBACK_BANKS * (REQUEST_GAP + most(REQUEST_GAP, half(rrefd) + PICK_LAG)) + half(rrefd) +
+        half(rfcpb);
+    int tick_cost = bank_free + most(burst, half(rfcab)) + WINDOW + extension;
+    int base = QUEUE_DEPTH * most(pair, 2 * WINDOW + extension) + half(rfcab) + 1 + 2 * QUIESCE_CLOCKS;
     int interval = refi >> 3;
     int reach = most(half(most(ras, most(rtp, wr2pre))) + act_wait, half(rc)) + half(span);
     reach_ok = reach <= WINDOW_REACH;
@@ -1920,27 +1930,38 @@ module tb_ctl;
 
   // SERVICE TIME
   // S worked by hand from the specification's formula for the default set and programmed sets at
-  // both bench depths. Set A has tRFCpb 176 and tRFCab 320 slots, and tXS 330. Set B
-  // has tRCD and tRP of 10, tRAS 22, tRC 32, WR to PRE 16, tRFCpb 120 and tREFI 2,400 slots. The
-  // terms in clocks, depth 32 (depth 8 differs in the row term and the tick count):
-  //   default: P 6, Q 7, row cycles 20 and 25, turnaround 6, pair 57 below the window pair 64,
-  //            row term 2,048 (512), once 333, tick 196 at 390, 13 ticks (5): S 4,929 (1,825)
-  //   A:       tick 216, once 353, 14 ticks (5): S 5,425 (1,945)
-  //   B:       P 5, Q 7, row cycles 18 and 23, pair 53, row term 2,048 (512), tick 193 at 300,
-  //            once 333, 23 ticks (8): S 6,820 (2,389)
+  // both bench depths. The terms in clocks, depth 32 (depth 8 differs in the row term and the tick
+  // count). E is the window extension, the burst is eight forced banks at two commands each with
+  // the waiting bank last, and the tick takes the larger of the burst and tRFCab.
+  //   default: P 6, Q 7, row cycles 20 and 25, turnaround 6, pair 57, E 13, window pair 77, row
+  //            term 2,464 (616), once 333, burst 164 above tRFCab 140, tick 233 at 390,
+  //            18 ticks (7): S 6,991 (2,580)
+  // Set A has tRFCpb 176 and tRFCab 320 slots, and tXS 330.
+  //   A:       burst 188 above tRFCab 160, tick 257, once 353, 22 ticks (8): S 8,471 (3,025)
+  // Set B has tRCD and tRP of 10, tRAS 22, tRC 32, WR to PRE 16, tRFCpb 120 and tREFI 2,400 slots.
+  //   B:       P 5, Q 7, row cycles 18 and 23, pair 53, E 12, window pair 76, row term
+  //            2,432 (608), burst 160, tick 225 at 300, once 333, no tick count closes the sum at
+  //            depth 32, 13 ticks at depth 8: S 3,866
   // Sets D and E program same-group limits below their other-group partners, which the registers
   // apply between every two banks. D has tRRDS 60 over tRRDL 2 and WR to RD 40 over 9 (other
   // group over same group). E has WR to RD 40 over 9, tRAS 10 and tCCDL 0, which counts as 2.
-  //   D:       L 30, row cycles 30 and 30, turnaround 20, pair 100, row term 3,200 (800),
-  //            once 333, tick 196, 19 ticks (6): S 7,257 (2,309)
+  //   D:       L 30, row cycles 30 and 30, turnaround 20, pair 100 above the window pair 77, row
+  //            term 3,200 (800), once 333, tick 233, 23 ticks (8): S 8,892 (2,997)
   //   E:       row open 11 and 18, row cycles 18 and 25, turnaround 20, pair 83, row term
-  //            2,656 (664), once 333, tick 196, 16 ticks (6): S 6,125 (2,173)
-  // Set F has tRREFD 194 slots, so Q is 100 and a chunk needs 122 clocks of the 30-clock window
-  // reach: row cycles 113 and 118, pair 243, tick 217, no tick count closes the sum at depth 32,
-  // and 14 ticks give S 5,315 at depth 8. Set G has tREFI 1,500 slots, an interval of 187 below the
-  // tick of 196, so refresh cannot keep up. Set J has tREFI 1,680 slots, an interval of 210, and no
-  // count of up to 32 ticks closes the sum at either depth. Sets H10 and H11 have tRREFD 10 and 11
-  // slots, which put the reach at 30 and 31 clocks with S unchanged.
+  //            2,656 (664), once 333, tick 233, 20 ticks (7): S 7,649 (2,628)
+  // Set K has tRREFD 20 slots, so a REFpb that follows another waits 13 clocks, and a chunk needs
+  // 35 clocks of the 30-clock window reach.
+  //   K:       Q 13, row cycles 26 and 31, pair 69, row term 2,464 (616), burst 218, tick 287,
+  //            28 ticks (10): S 10,833 (3,819)
+  // Set L has tRCD 14 and tRFCab 360 slots, so E is 14 and the fallback sets the tick.
+  //   L:       row cycles 20 and 26, pair 58, window pair 78, row term 2,496 (624), tick 251,
+  //            once 373, 21 ticks (8): S 8,140 (3,005)
+  // Set F has tRREFD 194 slots, so Q is 100, a chunk needs 122 clocks of the window reach and the
+  // tick of 1,070 is above the interval of 390. Set G has tREFI 1,500 slots, an interval of 187
+  // below the tick of 233. Set J has tREFI 1,880 slots, an interval of 235 just above the tick,
+  // and no count of up to 32 ticks closes the sum at either depth. Sets H10 and H11 have tRREFD 10
+  // and 11 slots, which put the reach at 30 and 31 clocks, the tick at 242 and 251, and S at
+  // 7,395 (2,643) and 8,068 (2,706).
   // Set C has tRAS 40 and tRC 52, so a chunk needs 36 clocks of a 30-clock window reach.
   localparam int SERVICE_NONE = 'h7fff_ffff;
 
@@ -1980,15 +2001,21 @@ module tb_ctl;
   endtask
 
   task automatic test_service();
-    int service_default = (QUEUE_DEPTH == 32) ? 4929 : 1825;
-    int service_a = (QUEUE_DEPTH == 32) ? 5425 : 1945;
-    int service_b = (QUEUE_DEPTH == 32) ? 6820 : 2389;
-    int service_d = (QUEUE_DEPTH == 32) ? 7257 : 2309;
-    int service_e = (QUEUE_DEPTH == 32) ? 6125 : 2173;
-    int service_f = (QUEUE_DEPTH == 32) ? SERVICE_NONE : 5315;
+    int service_default = (QUEUE_DEPTH == 32) ? 6991 : 2580;
+    int service_a = (QUEUE_DEPTH == 32) ? 8471 : 3025;
+    int service_b = (QUEUE_DEPTH == 32) ? SERVICE_NONE : 3866;
+    int service_d = (QUEUE_DEPTH == 32) ? 8892 : 2997;
+    int service_e = (QUEUE_DEPTH == 32) ? 7649 : 2628;
+    int service_k = (QUEUE_DEPTH == 32) ? 10833 : 3819;
+    int service_l = (QUEUE_DEPTH == 32) ? 8140 : 3005;
+    int service_h11 = (QUEUE_DEPTH == 32) ? 8068 : 2706;
+    int unsigned value;
     if (QUEUE_DEPTH != 32 && QUEUE_DEPTH != 8) fail("no hand-worked service time at this depth");
     reset_with_access();
     check_urgent("default set, default cap", service_default);
+    if (cfg_urgent_age !== RSD_AGE_W'(AGE_CAP_RESET - service_default))
+      fail($sformatf("cfg_urgent_age %0d at the reset registers, expected %0d", cfg_urgent_age,
+                     AGE_CAP_RESET - service_default));
     wr(R_AGE_CAP, 'h3fff);
     check_urgent("default set", service_default);
 
@@ -1996,7 +2023,7 @@ module tb_ctl;
     set_timing(14, 320);
     set_timing(16, 330);
     check_urgent("set A", service_a);
-    wr(R_AGE_CAP, 4096);
+    wr(R_AGE_CAP, AGE_CAP_RESET);
     check_urgent("set A, default cap", service_a);
     wr(R_AGE_CAP, 'h3fff);
     foreach (TIMING_RESET[n]) set_timing(n, TIMING_RESET[n]);
@@ -2025,16 +2052,24 @@ module tb_ctl;
     check_urgent("set E", service_e);
     foreach (TIMING_RESET[n]) set_timing(n, TIMING_RESET[n]);
 
+    set_timing(15, 20);
+    check_urgent("set K", service_k);
+    set_timing(15, TIMING_RESET[15]);
+    set_timing(0, 14);
+    set_timing(14, 360);
+    check_urgent("set L", service_l);
+    foreach (TIMING_RESET[n]) set_timing(n, TIMING_RESET[n]);
+
     set_timing(15, 194);
-    check_urgent("set F", service_f);
+    check_urgent("set F", SERVICE_NONE);
     set_timing(15, TIMING_RESET[15]);
     set_timing(19, 1500);
     check_urgent("set G", SERVICE_NONE);
-    set_timing(19, 1680);
+    set_timing(19, 1880);
     check_urgent("set J", SERVICE_NONE);
     set_timing(19, TIMING_RESET[19]);
     set_timing(15, 11);
-    check_urgent("set H11", service_default);
+    check_urgent("set H11", service_h11);
     set_timing(15, TIMING_RESET[15]);
 
     // no bound from INIT_START on
@@ -2046,8 +2081,13 @@ module tb_ctl;
     wait_ready(3000);
     expect_age_bound("set C", 1);
 
+    // every register at its reset value gives a bound from INIT_START on
     init_to_ready();
-    expect_age_bound("default set", service_default > 4096);
+    check_urgent("default set after INIT_START", service_default);
+    rd(R_ERROR, value);
+    if (value & AGE_BOUND_BIT) fail("ERROR.AGE_BOUND set with every register at its reset value");
+    if (irq !== 1'b0) fail("irq set with every register at its reset value");
+    expect_age_bound("default set", 0);
     wr(R_AGE_CAP, 'h3fff);
     expect_age_bound("default set, largest cap", 0);
     wr(R_UPDATE_INTERVAL, service_default - 1);
@@ -2065,7 +2105,7 @@ module tb_ctl;
     // settings that give no bound once INIT_START is set, and one at the edge that gives one
     bound_after_init("set F", 15, 194, 1);
     bound_after_init("set G", 19, 1500, 1);
-    bound_after_init("set J", 19, 1680, 1);
+    bound_after_init("set J", 19, 1880, 1);
     bound_after_init("set H10", 15, 10, 0);
     bound_after_init("set H11", 15, 11, 1);
   endtask
