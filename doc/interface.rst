@@ -535,7 +535,7 @@ oldest urgent entry needs an ACT (see urgency). An unforced one waits until none
 Age cap
 -------
 
-Every request completes within the age cap, a register of 8,192 clocks by default. The wait of a request is
+Every request completes within the age cap, a register of 10,240 clocks by default. The wait of a request is
 the number of counted clocks after the clock in which its chunk is accepted into a PC queue and before the
 clock of its last column command. A column served by a forwarding copy counts as issued in the clock its copy
 completes. A request whose wait reaches the cap while it still has a column to issue sets the sticky AGE_CAP
@@ -658,8 +658,8 @@ With the default registers P = 6, Q = 7, O_R = 13, O_W = 18, C_R = 20, C_W = 25,
 row cycles takes 57 clocks, less than the 77 of two windows with one extension. At depth 32, R = 2,464,
 H = 24, T = 164, F = 233, A = 333 and I = 390, and n = 18 gives S = 2,797 + 4,194 = 6,991 < 7,020. At depth 16,
 R = 1,232 and n = 10 give S = 3,895, and at depth 8, R = 616 and n = 7 give S = 2,580. The default cap
-therefore gives a bound at every supported size, and an entry turns urgent after 1,201 clocks at depth 32,
-4,297 at depth 16 and 5,612 at depth 8. G is 29 clocks.
+therefore gives a bound at every supported size, and an entry turns urgent after 3,249 clocks at depth 32,
+6,345 at depth 16 and 7,660 at depth 8. G is 29 clocks.
 
 The controller computes S from the registers. It is ready at most 40 clocks after the last timing write, and
 until then the threshold is zero, which makes every entry urgent.

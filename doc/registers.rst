@@ -124,7 +124,7 @@ Offset  Register         Access Reset      Fields
                                            19:16 hysteresis (2 C)
 0x0C4   SR_IDLE          RW     0x0        15:0 idle clocks before self-refresh, 0 disables
 0x0C8   WATERMARK        RW     depth      5:0 high watermark (3/4 of QUEUE_DEPTH), 13:8 low (1/4)
-0x0CC   AGE_CAP          RW     8192       13:0 age cap in clocks, urgency starts S clocks earlier
+0x0CC   AGE_CAP          RW     10240      13:0 age cap in clocks, urgency starts S clocks earlier
 0x0D0   RMW_RESERVE      RW     2          5:0 read entries kept for RMW reads, 1 to QUEUE_DEPTH - 1
 0x0D4   UPDATE_INTERVAL  RW     0x0        23:0 clocks between controller-initiated updates, 0 disables
 0x0D8   IDLE_CLOSE       RW     64         8:0 clocks before an idle open row is closed
@@ -151,7 +151,7 @@ Age bound
 The block computes the service time S of the specification's age-cap section from the timing registers and
 QUEUE_DEPTH, and an entry turns urgent when its wait reaches AGE_CAP minus S. S is ready at most 40 clocks
 after the last timing write, and until then the threshold is zero, which makes every entry urgent. With the
-default registers S is 6,991 clocks at depth 32 and 2,580 clocks at depth 8, so the default AGE_CAP of 8,192
+default registers S is 6,991 clocks at depth 32 and 2,580 clocks at depth 8, so the default AGE_CAP of 10,240
 gives a bound at every supported size and AGE_BOUND stays clear.
 
 Some settings leave no bound. ERROR.AGE_BOUND is set in every clock from INIT_START on in which one of these

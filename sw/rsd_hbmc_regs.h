@@ -83,7 +83,7 @@
 #define RSD_WATERMARK_LOW_SHIFT 8
 
 /* RESET VALUES */
-#define RSD_AGE_CAP_RESET 8192u /* clocks */
+#define RSD_AGE_CAP_RESET 10240u /* clocks */
 
 /* INIT TABLE, LOCKED FROM INIT_START */
 #define RSD_REG_TABLE(n) (0x100u + 4u * (n))

@@ -14,7 +14,7 @@
 #define COLS 4
 #define COL_BYTES 32
 #define BLOCK_BYTES 128
-#define AGE_CAP_RESET 8192u
+#define AGE_CAP_RESET 10240u
 #define AGE_CAP_FIELD 0x3fffu
 #define UPDATE_INTERVAL_FIELD 0xffffffu
 #define ERROR_AGE_BOUND 4
@@ -22,7 +22,8 @@
 #define WINDOW_REACH 30    // clocks of a window left for one chunk
 #define EXTENSION_SLACK 4  // clocks of a window extension beyond the urgent ACT's columns
 #define FORCED_BURST 8     // forced banks of one tick that may pay by REFpb
-#define REQUEST_GAP 4      // clocks between two refresh requests
+#define REQUEST_GAP 5      // clocks between two refresh commands of a PC
+#define REFRESH_PICK_LAG 3 // clocks from the end of tRREFD to the next REFpb
 #define UPDATE_QUIESCE 96  // one controller-update quiesce
 #define TICKS_MAX 32       // largest tick count that may close the sum of S
 #define PRECHARGE_MIN 6    // slots after a bank closes
@@ -794,8 +795,9 @@ static service_terms_t service_terms(const uint32_t *t, int depth) {
   int64_t spacing = max2(slots(t[RSD_TIMING_RC]), max2(slots(act_gap), slots(t[RSD_TIMING_FAW])));
   int64_t wr2rd = max2(t[RSD_TIMING_WR2RDL], t[RSD_TIMING_WR2RDS]);
   int64_t refresh_spacing = slots(t[RSD_TIMING_RREFD]);
-  int64_t forced_burst = FORCED_BURST * (REQUEST_GAP + max2(REQUEST_GAP, refresh_spacing)) + refresh_spacing +
-                         slots(t[RSD_TIMING_RFCPB]);
+  int64_t forced_burst =
+      FORCED_BURST * (REQUEST_GAP + max2(REQUEST_GAP, refresh_spacing + REFRESH_PICK_LAG)) + refresh_spacing +
+      slots(t[RSD_TIMING_RFCPB]);
 
   s.precharge = slots(max2(t[RSD_TIMING_RP], PRECHARGE_MIN));
   s.closed_act = max2(s.precharge, slots(t[RSD_TIMING_RREFD]) + ROW_PIPELINE);
@@ -833,8 +835,8 @@ static void service_self_check(void) {
     int depth;
     service_terms_t terms;
   } worked[2] = {
-      {32, {6, 7, 13, 18, 20, 25, 6, 13, 2464, 24, 209, 333, 390, 16, 6141, 29}},
-      {8, {6, 7, 13, 18, 20, 25, 6, 13, 616, 24, 209, 333, 390, 6, 2203, 29}},
+      {32, {6, 7, 13, 18, 20, 25, 6, 13, 2464, 24, 233, 333, 390, 18, 6991, 29}},
+      {8, {6, 7, 13, 18, 20, 25, 6, 13, 616, 24, 233, 333, 390, 7, 2580, 29}},
   };
   static const char *names[] = {"P", "Q", "O_R", "O_W", "C_R", "C_W", "U", "E", "R",
                                 "H", "F", "A", "I", "n", "S", "G"};

@@ -26,7 +26,7 @@ module tb_ctl;
   localparam int WINDOW = 32;  // clocks of one direction when both hold urgent entries
   localparam int WINDOW_REACH = 30;
   localparam int QUIESCE_CLOCKS = 96;
-  localparam int AGE_CAP_RESET = 8192;
+  localparam int AGE_CAP_RESET = 10240;
   localparam int FALLBACK_BANKS = 8;  // the most banks that pay by REFpb at one tick
   localparam int REQUEST_GAP = 5;  // clocks between two refresh commands of a PC in a burst
   localparam int PICK_LAG = 3;  // clocks from the end of tRREFD to a REFpb that waits for it
