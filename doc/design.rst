@@ -124,9 +124,7 @@ queued writes waited for the next write drain, and every later read of its AXI I
 Urgent entries rank among themselves in stage 1. For each entry it forms, from the priority matrix and a bank
 compare, whether an urgent entry ranked ahead of it hits or misses the open row of its bank. An urgent miss
 may precharge unless an earlier urgent hit of its direction still has columns to issue, and the urgent
-entries ranked behind it keep their columns off the bank meanwhile. Stage 1 also registers whether the oldest
-urgent entry of each direction needs an ACT to a closed bank, and stage 3 holds a forced PRE or REFpb of any
-other bank while it does, so that no REFpb restarts tRREFD in front of that ACT.
+entries ranked behind it keep their columns off the bank meanwhile.
 
 Queues
 ------

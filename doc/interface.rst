@@ -520,8 +520,8 @@ hits on the row it opens, so no row is precharged on that state alone, whatever 
 For example, when a read and a write to banks of one bank group each wait for a legal row command and neither
 is urgent, the one of the current mode goes first. The mode that decides is the one that selects the column
 commands of the same clock. When the two wait in different bank groups and neither is urgent, the order is
-free. A forced refresh request goes ahead of all of these, except that one for another bank waits while the
-oldest urgent entry needs an ACT (see urgency). An unforced one waits until none of them wants the row slot.
+free. A forced refresh request goes ahead of all of these, and an unforced one waits until none of them wants
+the row slot.
 
 Age cap
 -------
@@ -564,9 +564,6 @@ are served oldest first, ahead of everything but a forced refresh:
   still to issue, hits it, nor while an urgent entry of the other direction hits it with a column that may
   issue and the mode is that direction;
 - no row is opened for a non-urgent entry of a bank where an urgent entry waits;
-- while the oldest urgent entry of either direction needs an ACT to a closed bank, a forced PRE or REFpb of
-  another bank waits, except during a channel stop, because each REFpb delays every other bank's ACT by
-  tRREFD;
 - unforced refresh waits while an urgent entry needs an ACT or a PRE;
 - urgent entries hold the read/write mode against the watermarks.
 
@@ -717,8 +714,7 @@ during an update only refresh at the forced level is requested (see the PHY cont
 
 A request for a bank at the forced level is forced. The scheduler takes a forced request in the first clock in
 which it is legal, ahead of every queued row command, and keeps ACT and column commands away from the bank
-(a PRE goes first even over pending row hits). A forced PRE or REFpb of a bank waits, outside a channel stop,
-while the oldest urgent entry needs an ACT to another closed bank (see urgency). An unforced request takes the row slot only when no queued row
+(a PRE goes first even over pending row hits). An unforced request takes the row slot only when no queued row
 command wants it.
 
 When more than half the banks are at the forced level and every bank is above -8, the unit holds every bank

@@ -220,10 +220,6 @@ module rsd_sched #(
   wire [RSD_BANK_W-1:0] idle_bank_s1;
 
   wire urgent_row_s1;
-  wire rd_first_act_s1;
-  wire [RSD_BANK_W-1:0] rd_first_bank_s1;
-  wire wr_first_act_s1;
-  wire [RSD_BANK_W-1:0] wr_first_bank_s1;
   wire rd_urgent_wait_s1;
   wire wr_urgent_wait_s1;
   reg write_mode_q;
@@ -288,10 +284,6 @@ module rsd_sched #(
       .idle_valid_s1(idle_valid_s1),
       .idle_bank_s1(idle_bank_s1),
       .urgent_row_s1(urgent_row_s1),
-      .rd_first_act_s1(rd_first_act_s1),
-      .rd_first_bank_s1(rd_first_bank_s1),
-      .wr_first_act_s1(wr_first_act_s1),
-      .wr_first_bank_s1(wr_first_bank_s1),
       .rd_urgent_wait_s1(rd_urgent_wait_s1),
       .wr_urgent_wait_s1(wr_urgent_wait_s1)
   );
@@ -470,10 +462,6 @@ module rsd_sched #(
       .init_req_mr(init_req_mr),
       .init_req_value(init_req_value),
       .urgent_row_s1(urgent_row_s1),
-      .rd_first_act_s1(rd_first_act_s1),
-      .rd_first_bank_s1(rd_first_bank_s1),
-      .wr_first_act_s1(wr_first_act_s1),
-      .wr_first_bank_s1(wr_first_bank_s1),
       .bk_open(bk_open),
       .bk_act_ok(bk_act_ok),
       .bk_pre_ok(bk_pre_ok),

@@ -16,10 +16,6 @@ module rsd_sched_row #(
     init_req_mr,
     init_req_value,
     urgent_row_s1,
-    rd_first_act_s1,
-    rd_first_bank_s1,
-    wr_first_act_s1,
-    wr_first_bank_s1,
     bk_open,
     bk_act_ok,
     bk_pre_ok,
@@ -78,10 +74,6 @@ module rsd_sched_row #(
   input wire [RSD_MR_NUM_W-1:0] init_req_mr;
   input wire [RSD_MR_VALUE_W-1:0] init_req_value;
   input wire urgent_row_s1;  // an urgent entry needs an ACT or a PRE
-  input wire rd_first_act_s1;  // the oldest urgent read needs an ACT to a closed bank
-  input wire [RSD_BANK_W-1:0] rd_first_bank_s1;
-  input wire wr_first_act_s1;
-  input wire [RSD_BANK_W-1:0] wr_first_bank_s1;
 
   // BANK STATE AND LEGALITY
   input wire [NUM_BANKS-1:0] bk_open;
@@ -254,16 +246,8 @@ module rsd_sched_row #(
   // A waiting init request holds back unforced refresh, which could otherwise
   // keep some bank busy and starve an MRS forever. An urgent entry that needs a
   // row command holds it back for the same reason.
-  // A forced PRE or REFpb of another bank waits while the oldest urgent entry of either
-  // direction needs an ACT, so a REFpb cannot restart tRREFD under it. The ACT of that entry is
-  // legal within its own timers, so the wait is short. A channel stop lifts it, because the stop
-  // holds the ACT back and the update ack waits for forced refresh.
-  wire first_act_hold = ~init_stop & ((ref_req_cmd == RSD_CMD_PRE) | (ref_req_cmd == RSD_CMD_REFPB)) &
-      ((rd_first_act_s1 & (rd_first_bank_s1 != ref_req_bank)) |
-       (wr_first_act_s1 & (wr_first_bank_s1 != ref_req_bank)));
-
   assign ref_go = ref_req_valid & ~sc_ref_ack & ref_legal &
-      (ref_req_forced ? ~first_act_hold : (~init_req_valid & ~urgent_row_s1));
+      (ref_req_forced | (~init_req_valid & ~urgent_row_s1));
   assign init_go = init_req_valid & ~sc_init_ack & init_legal;
   assign forced_go = ref_go & ref_req_forced;
   assign idle_go = idle_valid_s2 & ~init_stop & pre_ok_pad[idle_bank_s2] & open_pad[idle_bank_s2];

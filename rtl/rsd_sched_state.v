@@ -59,10 +59,6 @@ module rsd_sched_state #(
     idle_valid_s1,
     idle_bank_s1,
     urgent_row_s1,
-    rd_first_act_s1,
-    rd_first_bank_s1,
-    wr_first_act_s1,
-    wr_first_bank_s1,
     rd_urgent_wait_s1,
     wr_urgent_wait_s1
 );
@@ -140,12 +136,6 @@ module rsd_sched_state #(
 
   // URGENT ROW COMMAND
   output reg urgent_row_s1;  // an urgent entry needs an ACT or a PRE
-
-  // OLDEST URGENT ENTRY OF EACH DIRECTION
-  output reg rd_first_act_s1;  // needs an ACT to a closed bank
-  output reg [RSD_BANK_W-1:0] rd_first_bank_s1;
-  output reg wr_first_act_s1;
-  output reg [RSD_BANK_W-1:0] wr_first_bank_s1;
 
   // URGENT ENTRIES FOR THE MODE
   output reg rd_urgent_wait_s1;  // an urgent read has a column off the port
@@ -324,10 +314,8 @@ module rsd_sched_state #(
   // concern the same row, so the row of the oldest urgent entry is never closed under it.
   reg [QUEUE_DEPTH-1:0] rd_older_hit;
   reg [QUEUE_DEPTH-1:0] rd_older_miss;
-  reg [QUEUE_DEPTH-1:0] rd_first;  // oldest urgent entry with a column that may issue
   reg [QUEUE_DEPTH-1:0] wr_older_hit;
   reg [QUEUE_DEPTH-1:0] wr_older_miss;
-  reg [QUEUE_DEPTH-1:0] wr_first;
   reg rd_same_bank;
   reg wr_same_bank;
   integer own_entry;
@@ -335,12 +323,10 @@ module rsd_sched_state #(
 
   always @* begin
     for (own_entry = 0; own_entry < QUEUE_DEPTH; own_entry = own_entry + 1) begin
-      rd_older_hit[own_entry] = 1'b0;
+      rd_older_hit[own_entry]  = 1'b0;
       rd_older_miss[own_entry] = 1'b0;
-      rd_first[own_entry] = rq_rd_urgent[own_entry] & rd_issue_any[own_entry];
-      wr_older_hit[own_entry] = 1'b0;
+      wr_older_hit[own_entry]  = 1'b0;
       wr_older_miss[own_entry] = 1'b0;
-      wr_first[own_entry] = rq_wr_urgent[own_entry] & wr_issue_any[own_entry];
       for (other_entry = 0; other_entry < QUEUE_DEPTH; other_entry = other_entry + 1) begin
         rd_same_bank = rq_rd_bank[own_entry*RSD_BANK_W+:RSD_BANK_W] ==
             rq_rd_bank[other_entry*RSD_BANK_W+:RSD_BANK_W];
@@ -353,9 +339,6 @@ module rsd_sched_state #(
           if (rd_same_bank && !rq_rd_hit[other_entry] && rd_issue_any[other_entry]) begin
             rd_older_miss[own_entry] = 1'b1;
           end
-          if (rd_issue_any[other_entry]) begin
-            rd_first[own_entry] = 1'b0;
-          end
         end
         if (wr_ahead_d[own_entry*QUEUE_DEPTH+other_entry] && rq_wr_urgent[other_entry]) begin
           if (wr_same_bank && rq_wr_hit[other_entry] && wr_pend_any[other_entry]) begin
@@ -364,34 +347,7 @@ module rsd_sched_state #(
           if (wr_same_bank && !rq_wr_hit[other_entry] && wr_issue_any[other_entry]) begin
             wr_older_miss[own_entry] = 1'b1;
           end
-          if (wr_issue_any[other_entry]) begin
-            wr_first[own_entry] = 1'b0;
-          end
         end
-      end
-    end
-  end
-
-  // Oldest urgent entry waiting for an ACT
-  reg rd_first_act_d;
-  reg [RSD_BANK_W-1:0] rd_first_bank_d;
-  reg wr_first_act_d;
-  reg [RSD_BANK_W-1:0] wr_first_bank_d;
-  integer first_entry;
-
-  always @* begin
-    rd_first_act_d  = 1'b0;
-    rd_first_bank_d = {RSD_BANK_W{1'b0}};
-    wr_first_act_d  = 1'b0;
-    wr_first_bank_d = {RSD_BANK_W{1'b0}};
-    for (first_entry = 0; first_entry < QUEUE_DEPTH; first_entry = first_entry + 1) begin
-      if (rd_first[first_entry] && !open_pad[rq_rd_bank[first_entry*RSD_BANK_W+:RSD_BANK_W]]) begin
-        rd_first_act_d  = 1'b1;
-        rd_first_bank_d = rq_rd_bank[first_entry*RSD_BANK_W+:RSD_BANK_W];
-      end
-      if (wr_first[first_entry] && !open_pad[rq_wr_bank[first_entry*RSD_BANK_W+:RSD_BANK_W]]) begin
-        wr_first_act_d  = 1'b1;
-        wr_first_bank_d = rq_wr_bank[first_entry*RSD_BANK_W+:RSD_BANK_W];
       end
     end
   end
@@ -518,10 +474,6 @@ module rsd_sched_state #(
       idle_valid_s1     <= 1'b0;
       idle_bank_s1      <= {RSD_BANK_W{1'b0}};
       urgent_row_s1     <= 1'b0;
-      rd_first_act_s1   <= 1'b0;
-      rd_first_bank_s1  <= {RSD_BANK_W{1'b0}};
-      wr_first_act_s1   <= 1'b0;
-      wr_first_bank_s1  <= {RSD_BANK_W{1'b0}};
       rd_urgent_wait_s1 <= 1'b0;
       wr_urgent_wait_s1 <= 1'b0;
     end else begin
@@ -553,10 +505,6 @@ module rsd_sched_state #(
       idle_valid_s1     <= idle_found;
       idle_bank_s1      <= idle_bank;
       urgent_row_s1     <= urgent_row_d;
-      rd_first_act_s1   <= rd_first_act_d;
-      rd_first_bank_s1  <= rd_first_bank_d;
-      wr_first_act_s1   <= wr_first_act_d;
-      wr_first_bank_s1  <= wr_first_bank_d;
       rd_urgent_wait_s1 <= rd_urgent_wait_d;
       wr_urgent_wait_s1 <= wr_urgent_wait_d;
     end

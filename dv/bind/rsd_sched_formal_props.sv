@@ -396,33 +396,8 @@ module rsd_sched_pre_props #(
   end
 
 
-  // REFRESH HOLD
-  logic refresh_held;
-
-  rsd_sched_refresh_hold #(
-      .NUM_BANKS  (NUM_BANKS),
-      .QUEUE_DEPTH(QUEUE_DEPTH)
-  ) u_refresh_hold (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .rq_rd_issue (rq_rd_issue),
-      .rq_rd_bank  (rq_rd_bank),
-      .rq_rd_urgent(rq_rd_urgent),
-      .rq_rd_rmw   (rq_rd_rmw),
-      .rq_rd_older (rq_rd_older),
-      .rq_wr_issue (rq_wr_issue),
-      .rq_wr_bank  (rq_wr_bank),
-      .rq_wr_urgent(rq_wr_urgent),
-      .rq_wr_older (rq_wr_older),
-      .bk_open     (bk_open),
-      .ref_req_cmd (ref_req_cmd),
-      .ref_req_bank(ref_req_bank),
-      .init_stop   (init_stop),
-      .refresh_held(refresh_held)
-  );
-
   // FORCED REFRESH
-  // A forced request whose flag is set, and that is not held, is on the row slot in the next clock.
+  // A forced request whose flag is set is on the row slot in the next clock.
   logic forced_legal;
   logic forced_legal_q;
   logic bad_forced;
@@ -437,7 +412,7 @@ module rsd_sched_pre_props #(
       CMD_SRX: forced_legal = bk_srx_ok;
       default: forced_legal = 1'b0;
     endcase
-    forced_legal = forced_legal && forced_valid && !sc_ref_ack && !refresh_held;
+    forced_legal = forced_legal && forced_valid && !sc_ref_ack;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

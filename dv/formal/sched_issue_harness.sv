@@ -382,33 +382,8 @@ module sched_issue_harness #(
   assign forced_valid = ref_req_valid && ref_req_forced;
 
 
-  // REFRESH HOLD
-  logic refresh_held;
-
-  rsd_sched_refresh_hold #(
-      .NUM_BANKS  (NUM_BANKS),
-      .QUEUE_DEPTH(QUEUE_DEPTH)
-  ) u_refresh_hold (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .rq_rd_issue (rq_rd_issue),
-      .rq_rd_bank  (rq_rd_bank),
-      .rq_rd_urgent(rq_rd_urgent),
-      .rq_rd_rmw   (rq_rd_rmw),
-      .rq_rd_older (rq_rd_older),
-      .rq_wr_issue (rq_wr_issue),
-      .rq_wr_bank  (rq_wr_bank),
-      .rq_wr_urgent(rq_wr_urgent),
-      .rq_wr_older (rq_wr_older),
-      .bk_open     (bk_open),
-      .ref_req_cmd (ref_req_cmd),
-      .ref_req_bank(ref_req_bank),
-      .init_stop   (init_stop),
-      .refresh_held(refresh_held)
-  );
-
-  // A forced request whose flag is set, and that is not held, is on the row slot in the next clock, so
-  // the time it is pending is the time its flag takes, which bank_ready bounds, and the hold.
+  // A forced request whose flag is set is on the row slot in the next clock, so the time it is pending
+  // is the time its flag takes, which bank_ready bounds.
   logic forced_legal;
   logic forced_legal_q;
 
@@ -422,7 +397,7 @@ module sched_issue_harness #(
       RSD_CMD_SRX: forced_legal = bk_srx_ok;
       default: forced_legal = 1'b0;
     endcase
-    forced_legal = forced_legal && forced_valid && !sc_ref_ack && !refresh_held;
+    forced_legal = forced_legal && forced_valid && !sc_ref_ack;
   end
   assign unforced_on_port = sc_ref_ack && !ref_forced_q;
   assign quiet_count = (watch_ready && !watch_served && !forced_valid) ?

@@ -27,6 +27,8 @@ module tb_sched;
   int urgent_age;
   int watchdog;
   int ref_interval;  // 0 disables the refresh model
+  int ref_burst;  // requests at ref_interval before a pause of ref_pause clocks, 0 for no pause
+  int ref_pause;
   int forced_percent;
   int stop_interval;  // 0 disables channel stops
   logic [RSD_POLICY_W-1:0] policy;
@@ -43,6 +45,7 @@ module tb_sched;
   real min_columns;  // columns per clock the test must reach
   int t_ras;  // tRAS in slots
   longint t_ras_ps;  // the limit the timing checker holds tRAS to
+  longint min_forced_beside_act;
 
   // CLOCK AND RESET
   logic clk;
@@ -567,6 +570,31 @@ module tb_sched;
   longint ref_since;
   longint ref_done;
   longint ref_next_at;
+  bit forced_due;  // a forced request was legal and not acked in the last clock
+  longint forced_beside_act;  // forced PRE or REFpb taken while an urgent entry needs an ACT
+
+  function automatic bit ref_legal();
+    case (ref_req_cmd)
+      RSD_CMD_PRE: return bk_pre_ok[ref_req_bank];
+      RSD_CMD_REFPB: return bk_refpb_ok[ref_req_bank];
+      RSD_CMD_PREA: return bk_prea_ok;
+      RSD_CMD_REFAB: return bk_refab_ok;
+      default: return 0;
+    endcase
+  endfunction
+
+  // An urgent entry of the queue model waits for an ACT to a closed bank other than the one given.
+  function automatic bit urgent_act_waits(int bank);
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      if (rd_q[e].valid && rd_q[e].pend != 0 && clock_count - rd_q[e].alloc_at >= urgent_age &&
+          rd_q[e].bank != bank && !bk_open[rd_q[e].bank])
+        return 1;
+      if (wr_q[e].valid && wr_q[e].pend != 0 && clock_count - wr_q[e].alloc_at >= urgent_age &&
+          wr_q[e].bank != bank && !bk_open[wr_q[e].bank])
+        return 1;
+    end
+    return 0;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -575,11 +603,19 @@ module tb_sched;
       ref_req_bank <= 0;
       ref_req_forced <= 0;
       ref_next_at = 50;
+      forced_due = 0;
     end else begin
       if (sc_ref_ack) begin
         if (!sc_row_valid || sc_row_cmd != ref_cmd_prev || sc_row_bank != ref_bank_prev)
           fail("refresh ack without its command");
       end
+      if (forced_due && !sc_ref_ack)
+        fail($sformatf("forced %0d to bank %0d not taken in the first clock it was legal",
+                       ref_cmd_prev, ref_bank_prev));
+      forced_due = ref_req_valid && ref_req_forced && !sc_ref_ack && ref_legal();
+      if (forced_due && (ref_req_cmd == RSD_CMD_PRE || ref_req_cmd == RSD_CMD_REFPB) &&
+          urgent_act_waits(ref_req_bank))
+        forced_beside_act++;
       ref_cmd_prev  = ref_req_cmd;
       ref_bank_prev = ref_req_bank;
       if (ref_req_valid && sc_ref_ack) begin
@@ -593,6 +629,7 @@ module tb_sched;
           ref_req_valid <= 0;
           ref_done++;
           ref_next_at = clock_count + ref_interval;
+          if (ref_burst != 0 && ref_done % ref_burst == 0) ref_next_at = clock_count + ref_pause;
         end
       end else if (ref_req_valid) begin
         // A request turns forced after a while, as refresh debt would make it.
@@ -705,6 +742,8 @@ module tb_sched;
     urgent_age = 600;
     watchdog = 5000;
     ref_interval = 0;
+    ref_burst = 0;
+    ref_pause = 0;
     forced_percent = 0;
     stop_interval = 0;
     policy = RSD_POLICY_CLOSED;
@@ -720,6 +759,7 @@ module tb_sched;
     min_columns = 0.0;
     t_ras = RSD_TRAS_SL;
     t_ras_ps = RSD_TRAS_PS;
+    min_forced_beside_act = 0;
   endtask
 
   task automatic configure();
@@ -838,6 +878,18 @@ module tb_sched;
         urgent_age = QUEUE_DEPTH;
         watchdog = 3000;
       end
+      // Bursts of eight forced refreshes of random banks, one burst per 4x tick, while every entry
+      // turns urgent soon after it is queued and the closed policy makes each wait for an ACT.
+      "forced_burst": begin
+        bank_span = 16;
+        urgent_age = 20;
+        ref_interval = 2;
+        ref_burst = 8;
+        ref_pause = 390;
+        forced_percent = 100;
+        stop_interval = 1500;
+        min_forced_beside_act = 100;
+      end
       "adaptive_mixed": begin
         policy = RSD_POLICY_ADAPTIVE;
         idle_close = 20;
@@ -874,6 +926,7 @@ module tb_sched;
     resets = 0;
     ref_done = 0;
     stops_done = 0;
+    forced_beside_act = 0;
     expect_turnarounds = 0;
     expect_row_hits = 0;
     pair_clocks = 0;
@@ -916,6 +969,9 @@ module tb_sched;
       if (wr_q[e].valid) fail($sformatf("write entry %0d never served", e));
     end
     if (ref_interval != 0 && ref_done == 0) fail("no refresh went out");
+    if (forced_beside_act < min_forced_beside_act)
+      fail($sformatf("%0d forced refreshes met a waiting urgent ACT, below %0d", forced_beside_act,
+                     min_forced_beside_act));
     if (stop_interval != 0 && stops_done == 0) fail("no channel stop completed");
     if (served_columns == 0) fail("no column issued");
     if (reset_period != 0 && resets == 0) fail("no reset under traffic");
@@ -935,6 +991,7 @@ module tb_sched;
              allocated, issued_reads, issued_writes, pair_clocks, clock_count);
     $display("%s: %0d turnarounds, %0d row hits, %0d refreshes, %0d stops", test_name, turnarounds,
              row_hits, ref_done, stops_done);
+    $display("%s: %0d forced refreshes beside a waiting urgent ACT", test_name, forced_beside_act);
     if (u_timing.errors != 0) begin
       $display("FAIL %s: timing, %s", test_name, u_timing.first_error);
       $fatal(1);
