@@ -126,6 +126,15 @@ compare, whether an urgent entry ranked ahead of it hits or misses the open row 
 may precharge unless an earlier urgent hit of its direction still has columns to issue, and the urgent
 entries ranked behind it keep their columns off the bank meanwhile.
 
+The row slot registers the entry and direction of an urgent ACT with the command. The mode logic keeps one bit
+per entry and direction for a row opened that way in the current mode. The bit is set from the row slot
+register, waits for the hit bit that the queue shows a clock after the ACT, and clears once that hit has
+dropped, once the entry has no column left, and at every switch. While a set bit has a column that may issue,
+the switch at the end of the dwell waits. A counter of the clocks that the extension has held the mode
+restarts at each switch and ends the extension at E, which a register computes from tRCD and tCCDL. A tRCD
+longer than the rest of a window would otherwise let the other direction close the row before its column in
+every window.
+
 Queues
 ------
 

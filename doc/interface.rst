@@ -496,6 +496,11 @@ The PC switches as follows:
 - When entries of one direction only are urgent, the PC switches to that direction and stays there. When both
   directions have urgent entries, it stays in its mode for 31 clocks after the first clock of the mode and then
   switches.
+- The switch at the end of the dwell waits while an urgent entry of the mode, for which an ACT went out in a
+  clock of the mode, still hits the row that ACT opened and has a column that may issue and is not on the
+  port. The mode is extended this way for at most E = h(tRCD + 3 c) + 4 clocks in which both directions have
+  urgent entries after the dwell, with h and c as in the age cap (13 clocks in the default set). A row opened
+  late in a window therefore serves its chunk before the urgent entries of the other direction may close it.
 
 The first column command of the new mode can reach the port four clocks after the queue state that caused the
 switch. Because the batch must drain before the low watermark can end write mode, a read queue that never runs
@@ -565,7 +570,8 @@ are served oldest first, ahead of everything but a forced refresh:
   issue and the mode is that direction;
 - no row is opened for a non-urgent entry of a bank where an urgent entry waits;
 - unforced refresh waits while an urgent entry needs an ACT or a PRE;
-- urgent entries hold the read/write mode against the watermarks.
+- urgent entries hold the read/write mode against the watermarks, and a row opened for one of them extends
+  the mode past its dwell (see read/write mode).
 
 In the first two rules and the refresh rule an entry is urgent with a column that may issue, and oldest means
 first in rank among such entries of its direction (for the row hit, among those that hit their row and have a
@@ -574,9 +580,9 @@ have an urgent entry with a column that may issue, the ACT rule applies to the d
 next clock.
 
 With urgent entries in both directions the mode alternates. Each direction keeps the mode for a dwell of 31
-clocks and the switch takes one more, so a window lasts M = 32 clocks. The scheduler pipeline leaves 30 clocks
-of a window for the commands of one chunk. Urgent entries are therefore served oldest first within a direction
-only, and S covers the windows.
+clocks and the switch takes one more, so a window lasts M = 32 clocks, or up to M + E when it is extended.
+The scheduler pipeline leaves 30 clocks of a window for the commands of one chunk. Urgent entries are
+therefore served oldest first within a direction only, and S covers the windows.
 
 S is the worst-case time from the clock an entry turns urgent to its last column command, in counted clocks.
 It follows the timing registers and QUEUE_DEPTH (D below). The worst case has both queues full of chunks of

@@ -536,6 +536,8 @@ module rsd_pc #(
       .cfg_wr_high       (cfg_wr_high),
       .cfg_wr_low        (cfg_wr_low),
       .cfg_idle_close    (cfg_idle_close),
+      .cfg_t_rcd         (cfg_t_rcd),
+      .cfg_t_ccdl        (cfg_t_ccdl),
       .rq_rd_pend        (sched_rd_pend),
       .rq_rd_issue       (sched_rd_issue),
       .rq_rd_bank        (rq_rd_bank),

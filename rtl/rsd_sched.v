@@ -10,6 +10,8 @@ module rsd_sched #(
     cfg_wr_high,
     cfg_wr_low,
     cfg_idle_close,
+    cfg_t_rcd,
+    cfg_t_ccdl,
     rq_rd_pend,
     rq_rd_issue,
     rq_rd_bank,
@@ -81,6 +83,8 @@ module rsd_sched #(
   input wire [ENTRY_W:0] cfg_wr_high;  // write-drain watermarks in entries
   input wire [ENTRY_W:0] cfg_wr_low;
   input wire [RSD_TIMER_W-1:0] cfg_idle_close;  // clocks before an idle row closes, 0 disables
+  input wire [RSD_TIMER_W-1:0] cfg_t_rcd;  // slots
+  input wire [RSD_TIMER_W-1:0] cfg_t_ccdl;
 
   // ENTRY STATE FROM RSD_RQ
   input wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rq_rd_pend;
@@ -161,6 +165,9 @@ module rsd_sched #(
   localparam integer NUM_ROW_CANDS = 4;  // one per bank group
   localparam integer COUNT_W = ENTRY_W + 1;
   localparam integer MODE_DWELL_W = 5;  // 31 clocks per direction when both have urgent entries
+  localparam integer EXTEND_W = RSD_TIMER_W + 2;  // h(tRCD + 3 c) + 4 at the largest timer values
+  localparam [RSD_TIMER_W-1:0] MIN_SPACING = 2;  // slots between two columns to one bank
+  localparam [RSD_TIMER_W+1:0] EXTEND_PIPE = 4;  // clocks
 
   // Columns on the port
   // Stage 1 clears the columns on the port from the issuable bits it registers,
@@ -313,16 +320,81 @@ module rsd_sched #(
       .count(wr_issue_count)
   );
 
+  // Window extension
+  // A row opened by an urgent ACT of the current mode keeps the mode past its dwell while
+  // that entry still hits it with a column that may issue, because the other direction's
+  // urgent entries could otherwise close the row before tRCD lets a column out. The bit of
+  // an entry is set by its ACT on the row slot and waits for the hit bit, which the queue
+  // shows a clock after the ACT. It clears once the hit has shown and dropped, when the
+  // entry has no column left, and at every switch. Hazards and fills keep a column from
+  // counting, so an entry held by the other direction cannot hold the mode.
+  wire sc_row_urgent_act;
+  wire sc_row_write;
+  wire [ENTRY_W-1:0] sc_row_entry;
+  wire to_write;
+  wire to_read;
+  reg [QUEUE_DEPTH-1:0] rd_opened_q;  // an urgent ACT of this read mode opened the entry's row
+  reg [QUEUE_DEPTH-1:0] rd_opened_hit_q;  // and its hit bit has shown since
+  reg [QUEUE_DEPTH-1:0] wr_opened_q;
+  reg [QUEUE_DEPTH-1:0] wr_opened_hit_q;
+  reg [QUEUE_DEPTH-1:0] rd_opened_next;
+  reg [QUEUE_DEPTH-1:0] wr_opened_next;
+  reg [QUEUE_DEPTH-1:0] rd_opened_live;
+  reg [QUEUE_DEPTH-1:0] wr_opened_live;
+  reg rd_extend_s1;
+  reg wr_extend_s1;
+  integer opened_entry;
+
+  always @* begin
+    for (opened_entry = 0; opened_entry < QUEUE_DEPTH; opened_entry = opened_entry + 1) begin
+      rd_opened_next[opened_entry] = (rd_opened_q[opened_entry] &
+          ~(rd_opened_hit_q[opened_entry] & ~rq_rd_hit[opened_entry])) |
+          (sc_row_urgent_act & ~sc_row_write & ~write_mode_q &
+           (sc_row_entry == opened_entry[ENTRY_W-1:0]));
+      rd_opened_next[opened_entry] = rd_opened_next[opened_entry] & ~to_write & ~to_read &
+          (|(rq_rd_pend[opened_entry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] &
+             ~port_rd_mask[opened_entry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS]));
+      rd_opened_live[opened_entry] = rd_opened_next[opened_entry] &
+          (|(rq_rd_issue[opened_entry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] &
+             ~port_rd_mask[opened_entry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS]));
+
+      wr_opened_next[opened_entry] = (wr_opened_q[opened_entry] &
+          ~(wr_opened_hit_q[opened_entry] & ~rq_wr_hit[opened_entry])) |
+          (sc_row_urgent_act & sc_row_write & write_mode_q &
+           (sc_row_entry == opened_entry[ENTRY_W-1:0]));
+      wr_opened_next[opened_entry] = wr_opened_next[opened_entry] & ~to_write & ~to_read &
+          (|(rq_wr_pend[opened_entry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] &
+             ~port_wr_mask[opened_entry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS]));
+      wr_opened_live[opened_entry] = wr_opened_next[opened_entry] &
+          (|(rq_wr_issue[opened_entry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] &
+             ~port_wr_mask[opened_entry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS]));
+    end
+  end
+
+  // Extension limit
+  // E = h(tRCD + 3 c) + 4 with c = max(tCCDL, 2) slots, which covers the pipeline and the four
+  // columns of a chunk after an ACT in the last clock of the dwell.
+  wire [RSD_TIMER_W-1:0] col_spacing;
+  wire [EXTEND_W-1:0] extend_slots;
+  wire [EXTEND_W-1:0] extend_clocks;
+  reg [EXTEND_W-1:0] extend_limit_q;
+  reg [EXTEND_W-1:0] extend_count_q;  // clocks the extension kept the mode
+
+  assign col_spacing = (cfg_t_ccdl < MIN_SPACING) ? MIN_SPACING : cfg_t_ccdl;
+  assign extend_slots = {2'b00, cfg_t_rcd} + {1'b0, col_spacing, 1'b0} + {2'b00, col_spacing} + 1'b1;
+  assign extend_clocks = (extend_slots >> 1) + EXTEND_PIPE;
+
   wire rd_live;
   wire wr_live;
   wire rd_urgent_live;
   wire wr_urgent_live;
   wire batch_live;
   wire dwell_done;
+  wire extend_room;
+  wire rd_extend;
+  wire wr_extend;
   wire urgent_pulls_read;
   wire urgent_pulls_write;
-  wire to_write;
-  wire to_read;
 
   assign rd_live = |rd_alive_s1;
   assign wr_live = |wr_alive_s1;
@@ -332,8 +404,16 @@ module rsd_sched #(
   assign rd_urgent_live = rd_urgent_wait_s1;
   assign wr_urgent_live = wr_urgent_wait_s1;
   assign dwell_done = &mode_dwell_q;
-  assign urgent_pulls_read = rd_urgent_live & (~wr_urgent_live | (write_mode_q & dwell_done));
-  assign urgent_pulls_write = wr_urgent_live & (~rd_urgent_live | (~write_mode_q & dwell_done));
+  // An urgent ACT on the row slot counts in its own clock, a clock before its
+  // entry's bit is seen.
+  assign extend_room = extend_count_q < extend_limit_q;
+  assign rd_extend = extend_room &
+      (rd_extend_s1 | (sc_row_urgent_act & ~sc_row_write & ~write_mode_q));
+  assign wr_extend = extend_room & (wr_extend_s1 | (sc_row_urgent_act & sc_row_write & write_mode_q));
+  assign urgent_pulls_read = rd_urgent_live &
+      (~wr_urgent_live | (write_mode_q & dwell_done & ~wr_extend));
+  assign urgent_pulls_write = wr_urgent_live &
+      (~rd_urgent_live | (~write_mode_q & dwell_done & ~rd_extend));
   assign to_write = ~write_mode_q & (urgent_pulls_write |
       (~rd_urgent_live & wr_live & ((wr_issue_count >= cfg_wr_high) | ~rd_live)));
   // Write mode drains its whole batch before the low watermark can end it, so
@@ -344,16 +424,36 @@ module rsd_sched #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_mode_q  <= 1'b0;
-      mode_dwell_q  <= {MODE_DWELL_W{1'b0}};
-      write_batch_q <= {QUEUE_DEPTH{1'b0}};
+      write_mode_q    <= 1'b0;
+      mode_dwell_q    <= {MODE_DWELL_W{1'b0}};
+      write_batch_q   <= {QUEUE_DEPTH{1'b0}};
+      rd_opened_q     <= {QUEUE_DEPTH{1'b0}};
+      rd_opened_hit_q <= {QUEUE_DEPTH{1'b0}};
+      wr_opened_q     <= {QUEUE_DEPTH{1'b0}};
+      wr_opened_hit_q <= {QUEUE_DEPTH{1'b0}};
+      rd_extend_s1    <= 1'b0;
+      wr_extend_s1    <= 1'b0;
+      extend_limit_q  <= {EXTEND_W{1'b0}};
+      extend_count_q  <= {EXTEND_W{1'b0}};
     end else begin
-      write_mode_q  <= (write_mode_q | to_write) & ~to_read;
-      write_batch_q <= (to_write ? wr_alive_s1 : write_batch_q) & wr_alive_s1;
+      write_mode_q    <= (write_mode_q | to_write) & ~to_read;
+      write_batch_q   <= (to_write ? wr_alive_s1 : write_batch_q) & wr_alive_s1;
+      rd_opened_q     <= rd_opened_next;
+      rd_opened_hit_q <= rd_opened_next & (rd_opened_hit_q | rq_rd_hit);
+      wr_opened_q     <= wr_opened_next;
+      wr_opened_hit_q <= wr_opened_next & (wr_opened_hit_q | rq_wr_hit);
+      rd_extend_s1    <= |rd_opened_live;
+      wr_extend_s1    <= |wr_opened_live;
+      extend_limit_q  <= extend_clocks;
       if (to_write || to_read) begin
         mode_dwell_q <= {MODE_DWELL_W{1'b0}};
       end else if (!dwell_done) begin
         mode_dwell_q <= mode_dwell_q + 1'b1;
+      end
+      if (to_write || to_read) begin
+        extend_count_q <= {EXTEND_W{1'b0}};
+      end else if (dwell_done && rd_urgent_live && wr_urgent_live) begin
+        extend_count_q <= extend_count_q + 1'b1;
       end
     end
   end
@@ -497,7 +597,10 @@ module rsd_sched #(
       .sc_row_mr(sc_row_mr),
       .sc_row_value(sc_row_value),
       .sc_ref_ack(sc_ref_ack),
-      .sc_init_ack(sc_init_ack)
+      .sc_init_ack(sc_init_ack),
+      .sc_row_urgent_act(sc_row_urgent_act),
+      .sc_row_write(sc_row_write),
+      .sc_row_entry(sc_row_entry)
   );
 
   // Column slots

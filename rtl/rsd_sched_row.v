@@ -51,7 +51,10 @@ module rsd_sched_row #(
     sc_row_mr,
     sc_row_value,
     sc_ref_ack,
-    sc_init_ack
+    sc_init_ack,
+    sc_row_urgent_act,
+    sc_row_write,
+    sc_row_entry
 );
 
   `include "rsd_defs.vh"
@@ -121,6 +124,11 @@ module rsd_sched_row #(
   output reg sc_ref_ack;
   output reg sc_init_ack;
 
+  // QUEUE ENTRY OF AN URGENT ACT ON THE ROW SLOT
+  output reg sc_row_urgent_act;
+  output reg sc_row_write;
+  output reg [ENTRY_W-1:0] sc_row_entry;
+
   // BANK FLAGS OVER ALL BANK CODES
   wire [NUM_CODES-1:0] open_pad;
   wire [NUM_CODES-1:0] act_ok_pad;
@@ -189,6 +197,8 @@ module rsd_sched_row #(
   reg entry_act;
   reg [RSD_BANK_W-1:0] entry_bank;
   reg [ROW_W-1:0] entry_row;
+  reg entry_write;
+  reg [ENTRY_W-1:0] entry_index;
   integer row_cand;
 
   always @* begin
@@ -211,12 +221,16 @@ module rsd_sched_row #(
     entry_act = 1'b0;
     entry_bank = {RSD_BANK_W{1'b0}};
     entry_row = {ROW_W{1'b0}};
+    entry_write = 1'b0;
+    entry_index = {ENTRY_W{1'b0}};
     for (row_cand = NUM_ROW_CANDS - 1; row_cand >= 0; row_cand = row_cand - 1) begin
       if (row_legal[row_cand]) begin
-        entry_go   = 1'b1;
-        entry_act  = row_act_s2[row_cand];
-        entry_bank = row_bank_s2[row_cand*RSD_BANK_W+:RSD_BANK_W];
-        entry_row  = row_row_s2[row_cand*ROW_W+:ROW_W];
+        entry_go    = 1'b1;
+        entry_act   = row_act_s2[row_cand];
+        entry_bank  = row_bank_s2[row_cand*RSD_BANK_W+:RSD_BANK_W];
+        entry_row   = row_row_s2[row_cand*ROW_W+:ROW_W];
+        entry_write = row_write_s2[row_cand];
+        entry_index = row_entry_s2[row_cand*ENTRY_W+:ENTRY_W];
       end
     end
     for (row_cand = NUM_ROW_CANDS - 1; row_cand >= 0; row_cand = row_cand - 1) begin
@@ -225,6 +239,8 @@ module rsd_sched_row #(
         entry_act = row_act_s2[row_cand];
         entry_bank = row_bank_s2[row_cand*RSD_BANK_W+:RSD_BANK_W];
         entry_row = row_row_s2[row_cand*ROW_W+:ROW_W];
+        entry_write = row_write_s2[row_cand];
+        entry_index = row_entry_s2[row_cand*ENTRY_W+:ENTRY_W];
       end
     end
   end
@@ -242,6 +258,7 @@ module rsd_sched_row #(
   reg [RSD_MR_VALUE_W-1:0] row_next_value;
   reg ref_ack_next;
   reg init_ack_next;
+  reg urgent_act_next;
 
   // A waiting init request holds back unforced refresh, which could otherwise
   // keep some bank busy and starve an MRS forever. An urgent entry that needs a
@@ -261,6 +278,7 @@ module rsd_sched_row #(
     row_next_value = {RSD_MR_VALUE_W{1'b0}};
     ref_ack_next = 1'b0;
     init_ack_next = 1'b0;
+    urgent_act_next = 1'b0;
     if (forced_go || (ref_go && !entry_go && !init_go)) begin
       row_next_valid = 1'b1;
       row_next_cmd   = ref_req_cmd;
@@ -268,9 +286,10 @@ module rsd_sched_row #(
       ref_ack_next   = 1'b1;
     end else if (entry_urgent_go || (entry_go && !init_go)) begin
       row_next_valid = 1'b1;
-      row_next_cmd   = entry_act ? RSD_CMD_ACT : RSD_CMD_PRE;
-      row_next_bank  = entry_bank;
-      row_next_row   = entry_row;
+      row_next_cmd = entry_act ? RSD_CMD_ACT : RSD_CMD_PRE;
+      row_next_bank = entry_bank;
+      row_next_row = entry_row;
+      urgent_act_next = entry_urgent_go & entry_act;
     end else if (init_go) begin
       row_next_valid = 1'b1;
       row_next_cmd = init_req_cmd;
@@ -302,6 +321,9 @@ module rsd_sched_row #(
       sc_row_value <= {RSD_MR_VALUE_W{1'b0}};
       sc_ref_ack   <= 1'b0;
       sc_init_ack  <= 1'b0;
+      sc_row_urgent_act <= 1'b0;
+      sc_row_write <= 1'b0;
+      sc_row_entry <= {ENTRY_W{1'b0}};
     end else begin
       sc_row_valid <= row_next_valid & ~row_cancel;
       sc_row_cmd   <= row_next_cmd;
@@ -311,6 +333,9 @@ module rsd_sched_row #(
       sc_row_value <= row_next_value;
       sc_ref_ack   <= ref_ack_next & ~row_cancel;
       sc_init_ack  <= init_ack_next & ~row_cancel;
+      sc_row_urgent_act <= urgent_act_next & ~row_cancel;
+      sc_row_write <= entry_write;
+      sc_row_entry <= entry_index;
     end
   end
 

@@ -1,11 +1,14 @@
 // Mode bound of rsd_sched for urgent entries, written from the mode rules.
 module rsd_sched_formal_props #(
     parameter integer QUEUE_DEPTH = 32,
-    parameter integer MODE_BOUND = 32,  // clocks an urgent entry can wait in the other mode
-    parameter integer DWELL_W = 5
+    parameter integer MODE_BOUND = 32,  // clocks an urgent entry can wait in the other mode, no extension
+    parameter integer DWELL_W = 5,
+    parameter integer EXTEND_W = 11
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [8:0] cfg_t_rcd,
+    input logic [8:0] cfg_t_ccdl,
     input logic [QUEUE_DEPTH*4-1:0] rq_rd_issue,
     input logic [QUEUE_DEPTH-1:0] rq_rd_urgent,
     input logic [QUEUE_DEPTH*4-1:0] rq_wr_issue,
@@ -15,7 +18,8 @@ module rsd_sched_formal_props #(
     input logic [2*$clog2(QUEUE_DEPTH)-1:0] sc_col_entry,
     input logic [3:0] sc_col_pos,
     input logic sc_write_mode,
-    input logic [DWELL_W-1:0] mode_dwell_q
+    input logic [DWELL_W-1:0] mode_dwell_q,
+    input logic [EXTEND_W-1:0] extend_count_q
 );
 
   localparam integer ENTRY_W = $clog2(QUEUE_DEPTH);
@@ -61,28 +65,42 @@ module rsd_sched_formal_props #(
     end
   end
 
+  // EXTENSION LIMIT
+  // Past a full dwell the mode may stay for E = h(tRCD + 3 c) + 4 more clocks in
+  // which urgent entries of both directions wait, with c = max(tCCDL, 2) slots.
+  logic [EXTEND_W-1:0] extend_limit;
+  logic [EXTEND_W-1:0] spacing;
+
+  assign spacing = (cfg_t_ccdl < 9'd2) ? EXTEND_W'(2) : EXTEND_W'(cfg_t_ccdl);
+  assign extend_limit = (EXTEND_W'(cfg_t_rcd) + 3 * spacing + 1) / 2 + 4;
+
   // DWELL AND WAIT COUNTS
   // The dwell counts clocks since the mode last changed and stops at its top.
-  // A wait counts the clocks in a row, this one included, in which an urgent
-  // entry of one direction waits in the other mode.
+  // The extra count is the number of clocks of the mode, after a full dwell, in
+  // which urgent entries of both directions waited, so the dwell alone would have
+  // switched. A wait counts the clocks in a row, this one included, in which an
+  // urgent entry of one direction waits in the other mode.
   logic mode_q;
   logic [DWELL_W-1:0] dwell_q;  // dwell of the last clock plus one
   logic last_full_q;  // the dwell of the last clock was at its top
   logic rd_waited_q;
   logic wr_waited_q;
-  logic [7:0] rd_wait_q;
-  logic [7:0] wr_wait_q;
+  logic [11:0] rd_wait_q;
+  logic [11:0] wr_wait_q;
+  logic [EXTEND_W-1:0] extra_q;
   logic mode_changed;
   logic [DWELL_W-1:0] dwell;
-  logic [7:0] rd_wait;
-  logic [7:0] wr_wait;
+  logic [EXTEND_W-1:0] extra;
+  logic [11:0] rd_wait;
+  logic [11:0] wr_wait;
 
   assign mode_changed = sc_write_mode != mode_q;
   assign dwell = mode_changed ? '0 : dwell_q;
+  assign extra = mode_changed ? '0 : extra_q;
   assign rd_wait = (sc_write_mode && rd_waiting_q) ?
-      ((rd_wait_q == 8'hff) ? rd_wait_q : rd_wait_q + 1'b1) : 8'd0;
+      ((rd_wait_q == 12'hfff) ? rd_wait_q : rd_wait_q + 1'b1) : 12'd0;
   assign wr_wait = (!sc_write_mode && wr_waiting_q) ?
-      ((wr_wait_q == 8'hff) ? wr_wait_q : wr_wait_q + 1'b1) : 8'd0;
+      ((wr_wait_q == 12'hfff) ? wr_wait_q : wr_wait_q + 1'b1) : 12'd0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,6 +113,7 @@ module rsd_sched_formal_props #(
       wr_waited_q <= 1'b0;
       rd_wait_q <= '0;
       wr_wait_q <= '0;
+      extra_q <= '0;
     end else begin
       rd_waiting_q <= rd_waiting_d;
       wr_waiting_q <= wr_waiting_d;
@@ -105,36 +124,47 @@ module rsd_sched_formal_props #(
       wr_waited_q <= wr_waiting_q;
       rd_wait_q <= rd_wait;
       wr_wait_q <= wr_wait;
+      if (dwell == DWELL_FULL && rd_waiting_q && wr_waiting_q && extra != '1) begin
+        extra_q <= extra + 1'b1;
+      end else begin
+        extra_q <= extra;
+      end
     end
   end
 
   // PROPERTIES
-  // An urgent read waits in write mode for at most MODE_BOUND clocks in a row,
-  // and an urgent write in read mode likewise. A direction with an urgent entry
-  // waiting is left only at the end of a full dwell, with an urgent entry of the
-  // other direction waiting too.
+  // An urgent read waits in write mode for at most MODE_BOUND + E clocks in a
+  // row, and an urgent write in read mode likewise. The extension ends within E
+  // clocks of the first clock in which the dwell alone would have switched. A
+  // direction with an urgent entry waiting is left only at the end of a full
+  // dwell, with an urgent entry of the other direction waiting too.
   logic bad_read_wait;
   logic bad_write_wait;
+  logic bad_extension;
   logic bad_leave_read;
   logic bad_leave_write;
 
-  assign bad_read_wait = rd_wait > 8'(MODE_BOUND);
-  assign bad_write_wait = wr_wait > 8'(MODE_BOUND);
+  assign bad_read_wait = rd_wait > 12'(MODE_BOUND) + 12'(extend_limit);
+  assign bad_write_wait = wr_wait > 12'(MODE_BOUND) + 12'(extend_limit);
+  assign bad_extension = extra > extend_limit;
   assign bad_leave_read = mode_changed && sc_write_mode && rd_waited_q && !(last_full_q && wr_waited_q);
   assign bad_leave_write = mode_changed && !sc_write_mode && wr_waited_q &&
       !(last_full_q && rd_waited_q);
 
   // LEMMAS
-  // The dwell counter of the design equals the shadow, and a wait never
-  // exceeds the dwell by more than one clock. Together they rank the wait by
-  // the clocks left in the dwell, so that induction closes at a small depth.
+  // The dwell and extension counters of the design equal the shadow, and a
+  // wait never exceeds the dwell and the extra clocks by more than one clock.
+  // Together they rank the wait by the clocks left in the dwell and the
+  // extension, so that induction closes at a small depth.
   logic bad_dwell;
+  logic bad_extra;
   logic bad_read_rank;
   logic bad_write_rank;
 
   assign bad_dwell = mode_dwell_q != dwell;
-  assign bad_read_rank = rd_wait > 8'(dwell) + 8'd1;
-  assign bad_write_rank = wr_wait > 8'(dwell) + 8'd1;
+  assign bad_extra = extend_count_q != extra;
+  assign bad_read_rank = rd_wait > 12'(dwell) + 12'(extra) + 12'd1;
+  assign bad_write_rank = wr_wait > 12'(dwell) + 12'(extra) + 12'd1;
 
   // ASSERTIONS
   // Yosys takes one clocked immediate form, and the simulation build the
@@ -144,9 +174,11 @@ module rsd_sched_formal_props #(
     if (rst_n) begin
       a_read_wait : assert (!bad_read_wait);
       a_write_wait : assert (!bad_write_wait);
+      a_extension : assert (!bad_extension);
       a_leave_read : assert (!bad_leave_read);
       a_leave_write : assert (!bad_leave_write);
       l_dwell : assert (!bad_dwell);
+      l_extra : assert (!bad_extra);
       l_read_rank : assert (!bad_read_rank);
       l_write_rank : assert (!bad_write_rank);
     end
@@ -156,12 +188,16 @@ module rsd_sched_formal_props #(
   assert property (@(posedge clk) disable iff (!rst_n) !bad_read_wait);
   a_write_wait :
   assert property (@(posedge clk) disable iff (!rst_n) !bad_write_wait);
+  a_extension :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_extension);
   a_leave_read :
   assert property (@(posedge clk) disable iff (!rst_n) !bad_leave_read);
   a_leave_write :
   assert property (@(posedge clk) disable iff (!rst_n) !bad_leave_write);
   l_dwell :
   assert property (@(posedge clk) disable iff (!rst_n) !bad_dwell);
+  l_extra :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_extra);
   l_read_rank :
   assert property (@(posedge clk) disable iff (!rst_n) !bad_read_rank);
   l_write_rank :
@@ -169,9 +205,11 @@ module rsd_sched_formal_props #(
 
   // Waits that reach the other mode, and turns at the end of a full dwell
   c_read_wait :
-  cover property (@(posedge clk) disable iff (!rst_n) rd_wait >= 8'd2);
+  cover property (@(posedge clk) disable iff (!rst_n) rd_wait >= 12'd2);
   c_write_wait :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_wait >= 8'd2);
+  cover property (@(posedge clk) disable iff (!rst_n) wr_wait >= 12'd2);
+  c_extension :
+  cover property (@(posedge clk) disable iff (!rst_n) mode_changed && extra_q != '0);
   c_dwell_turn :
   cover property (@(posedge clk) disable iff (!rst_n)
       mode_changed && last_full_q && rd_waited_q && wr_waited_q);
@@ -185,6 +223,8 @@ bind rsd_sched rsd_sched_formal_props #(
 ) u_rsd_sched_formal_props (
     .clk(clk),
     .rst_n(rst_n),
+    .cfg_t_rcd(cfg_t_rcd),
+    .cfg_t_ccdl(cfg_t_ccdl),
     .rq_rd_issue(rq_rd_issue),
     .rq_rd_urgent(rq_rd_urgent),
     .rq_wr_issue(rq_wr_issue),
@@ -194,7 +234,8 @@ bind rsd_sched rsd_sched_formal_props #(
     .sc_col_entry(sc_col_entry),
     .sc_col_pos(sc_col_pos),
     .sc_write_mode(sc_write_mode),
-    .mode_dwell_q(mode_dwell_q)
+    .mode_dwell_q(mode_dwell_q),
+    .extend_count_q(extend_count_q)
 );
 `endif
 

@@ -341,6 +341,8 @@ module pc_joint_harness #(
       .cfg_wr_high(cfg_wr_high),
       .cfg_wr_low(cfg_wr_low),
       .cfg_idle_close(cfg_idle_close),
+      .cfg_t_rcd(T_RCD),
+      .cfg_t_ccdl(T_CCDL),
       .rq_rd_pend(rq_rd_pend),
       .rq_rd_issue(rq_rd_issue),
       .rq_rd_bank(rq_rd_bank),
@@ -453,6 +455,8 @@ module pc_joint_harness #(
   ) u_mode_props (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg_t_rcd(T_RCD),
+      .cfg_t_ccdl(T_CCDL),
       .rq_rd_issue(rq_rd_issue),
       .rq_rd_urgent(rq_rd_urgent),
       .rq_wr_issue(rq_wr_issue),
@@ -462,7 +466,8 @@ module pc_joint_harness #(
       .sc_col_entry(sc_col_entry),
       .sc_col_pos(sc_col_pos),
       .sc_write_mode(sc_write_mode),
-      .mode_dwell_q(u_sched.mode_dwell_q)
+      .mode_dwell_q(u_sched.mode_dwell_q),
+      .extend_count_q(u_sched.extend_count_q)
   );
 
   rsd_sched_order_props #(

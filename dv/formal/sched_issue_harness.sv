@@ -17,6 +17,8 @@ module sched_issue_harness #(
     input logic [$clog2(QUEUE_DEPTH):0] cfg_wr_high,
     input logic [$clog2(QUEUE_DEPTH):0] cfg_wr_low,
     input logic [8:0] cfg_idle_close,
+    input logic [8:0] cfg_t_rcd,
+    input logic [8:0] cfg_t_ccdl,
 
     // QUEUE ENTRIES
     input logic [QUEUE_DEPTH*4-1:0] rq_rd_pend,
@@ -115,6 +117,8 @@ module sched_issue_harness #(
       .cfg_wr_high(cfg_wr_high),
       .cfg_wr_low(cfg_wr_low),
       .cfg_idle_close(cfg_idle_close),
+      .cfg_t_rcd(cfg_t_rcd),
+      .cfg_t_ccdl(cfg_t_ccdl),
       .rq_rd_pend(rq_rd_pend),
       .rq_rd_issue(rq_rd_issue),
       .rq_rd_bank(rq_rd_bank),

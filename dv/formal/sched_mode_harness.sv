@@ -13,6 +13,8 @@ module sched_mode_harness #(
     input logic [$clog2(QUEUE_DEPTH):0] cfg_wr_high,
     input logic [$clog2(QUEUE_DEPTH):0] cfg_wr_low,
     input logic [8:0] cfg_idle_close,
+    input logic [8:0] cfg_t_rcd,
+    input logic [8:0] cfg_t_ccdl,
 
     // QUEUE ENTRIES
     input logic [QUEUE_DEPTH*4-1:0] rq_rd_pend,
@@ -77,6 +79,19 @@ module sched_mode_harness #(
     assume (rst_n == !first_q);
   end
 
+  // The timing registers are locked while the scheduler runs.
+  logic [8:0] t_rcd_q;
+  logic [8:0] t_ccdl_q;
+
+  always @(posedge clk) begin
+    t_rcd_q  <= cfg_t_rcd;
+    t_ccdl_q <= cfg_t_ccdl;
+  end
+
+  always @(*) begin
+    if (!first_q) assume (cfg_t_rcd == t_rcd_q && cfg_t_ccdl == t_ccdl_q);
+  end
+
   // SCHEDULER
   logic sc_ref_ack;
   logic sc_init_ack;
@@ -108,6 +123,8 @@ module sched_mode_harness #(
       .cfg_wr_high(cfg_wr_high),
       .cfg_wr_low(cfg_wr_low),
       .cfg_idle_close(cfg_idle_close),
+      .cfg_t_rcd(cfg_t_rcd),
+      .cfg_t_ccdl(cfg_t_ccdl),
       .rq_rd_pend(rq_rd_pend),
       .rq_rd_issue(rq_rd_issue),
       .rq_rd_bank(rq_rd_bank),
@@ -174,6 +191,8 @@ module sched_mode_harness #(
   ) u_props (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg_t_rcd(cfg_t_rcd),
+      .cfg_t_ccdl(cfg_t_ccdl),
       .rq_rd_issue(rq_rd_issue),
       .rq_rd_urgent(rq_rd_urgent),
       .rq_wr_issue(rq_wr_issue),
@@ -183,7 +202,8 @@ module sched_mode_harness #(
       .sc_col_entry(sc_col_entry),
       .sc_col_pos(sc_col_pos),
       .sc_write_mode(sc_write_mode),
-      .mode_dwell_q(u_sched.mode_dwell_q)
+      .mode_dwell_q(u_sched.mode_dwell_q),
+      .extend_count_q(u_sched.extend_count_q)
   );
 
   // STAGE 1 VIEW
@@ -193,6 +213,10 @@ module sched_mode_harness #(
     if (rst_n) begin
       l_read_urgent : assert (u_props.rd_waiting_q == u_sched.rd_urgent_live);
       l_write_urgent : assert (u_props.wr_waiting_q == u_sched.wr_urgent_live);
+      // The limit register of the design holds E, or its reset value in the first clock.
+      l_extend_limit : assert (u_sched.extend_limit_q == u_props.extend_limit ||
+                               u_sched.extend_limit_q == '0);
+      l_extend_count : assert (u_sched.extend_count_q <= u_sched.extend_limit_q);
     end
   end
 

@@ -13,7 +13,8 @@ module sched_timing_checker #(
     input logic [1:0] sc_col_ap,
     input logic [11:0] sc_col_bank,
     input logic [9:0] sc_col_col,
-    input longint t_ras_ps  // tRAS as programmed into rsd_bank
+    input longint t_ras_ps,  // tRAS as programmed into rsd_bank
+    input longint t_rcd_ps
 );
 
   `include "rsd_defs.vh"
@@ -208,7 +209,7 @@ module sched_timing_checker #(
           g   = group_of(b);
           commands++;
           need(b < NUM_BANKS && open[b], $sformatf("column to closed bank %0d", b), now);
-          need(now - act_ps[b] >= RSD_TRCD_PS, $sformatf("tRCD bank %0d", b), now);
+          need(now - act_ps[b] >= t_rcd_ps, $sformatf("tRCD bank %0d", b), now);
           need(now - group_col_ps[g] >= RSD_TCCDL_PS, "tCCDL", now);
           need(now - chan_col_ps >= RSD_TCCDS_PS, "tCCDS", now);
           need(now - mrs_ps >= RSD_TMRD_PS, "tMRD before column", now);

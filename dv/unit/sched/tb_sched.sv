@@ -45,7 +45,13 @@ module tb_sched;
   real min_columns;  // columns per clock the test must reach
   int t_ras;  // tRAS in slots
   longint t_ras_ps;  // the limit the timing checker holds tRAS to
+  int t_rcd;  // tRCD in slots
   longint min_forced_beside_act;
+  bit two_rows;  // single-column reads and writes to two rows of one bank
+  int gap_max;  // clocks between two requests, drawn up to this, 0 for the percentages
+  int request_limit;  // requests per run of traffic, 0 for no limit
+  int rcd_sweep[$];  // tRCD values run one after another, each after a reset
+  longint min_late_acts;
 
   // CLOCK AND RESET
   logic clk;
@@ -137,6 +143,8 @@ module tb_sched;
       .cfg_wr_high(cfg_wr_high),
       .cfg_wr_low(cfg_wr_low),
       .cfg_idle_close(cfg_idle_close),
+      .cfg_t_rcd(RSD_TIMER_W'(t_rcd)),
+      .cfg_t_ccdl(RSD_TIMER_W'(RSD_TCCDL_SL)),
       .rq_rd_pend(rq_rd_pend),
       .rq_rd_issue(rq_rd_issue),
       .rq_rd_bank(rq_rd_bank),
@@ -205,7 +213,7 @@ module tb_sched;
   ) u_bank (
       .clk(clk),
       .rst_n(rst_n),
-      .cfg_t_rcd(RSD_TIMER_W'(RSD_TRCD_SL)),
+      .cfg_t_rcd(RSD_TIMER_W'(t_rcd)),
       .cfg_t_rp(RSD_TIMER_W'(RSD_TRP_SL)),
       .cfg_t_ras(RSD_TIMER_W'(t_ras)),
       .cfg_t_rc(RSD_TIMER_W'(RSD_TRC_SL)),
@@ -263,7 +271,8 @@ module tb_sched;
       .sc_col_ap(sc_col_ap),
       .sc_col_bank(sc_col_bank),
       .sc_col_col(sc_col_col),
-      .t_ras_ps(t_ras_ps)
+      .t_ras_ps(t_ras_ps),
+      .t_rcd_ps(longint'(t_rcd) * RSD_SLOT_PS)
   );
 
   // FAILURE REPORTING
@@ -296,6 +305,7 @@ module tb_sched;
   entry_t rd_q[QUEUE_DEPTH];
   entry_t wr_q[QUEUE_DEPTH];
   longint next_seq;
+  longint next_request_at;
   longint served_columns;
   longint issued_reads;
   longint issued_writes;
@@ -331,6 +341,10 @@ module tb_sched;
       e.bank = HOT_BANK;
       e.row  = (is_write || $urandom_range(0, 99) < lone_percent) ? 1 : 0;
     end
+    if (two_rows) begin
+      e.bank = HOT_BANK;
+      e.row  = 26424 + 7 * $urandom_range(0, 1);
+    end
     if (sequential) begin
       e.bank  = (stream_count % 4) << RSD_BA_W;
       e.chunk = (stream_count / 4) % 8;
@@ -338,6 +352,7 @@ module tb_sched;
       stream_count++;
     end
     e.pend = full_chunks ? 4'hf : 4'($urandom_range(1, 15));
+    if (two_rows) e.pend = 4'(1 << $urandom_range(0, 3));
     for (int p = 0; p < COLS; p++) begin
       e.blocked_until[p] = ($urandom_range(0, 99) < block_percent) ?
           clock_count + $urandom_range(1, 60) : 0;
@@ -389,6 +404,67 @@ module tb_sched;
     id_col_bank[id] = bank;
   endfunction
 
+  // ROWS OPENED FOR URGENT ENTRIES
+  // An ACT that goes out in a mode for the row of the oldest urgent entry of that mode's direction
+  // with an issuable column opens the row for that entry, which no younger entry of its direction may
+  // close. In the two-row tests a PRE on the row slot fails while that entry still has a column
+  // pending. An ACT at least LATE_ACT clocks into its mode cannot finish its chunk inside the window,
+  // so the extension must carry it.
+  localparam int LATE_ACT = 20;
+  int opened_id[NUM_BANKS];  // reads 0 to QUEUE_DEPTH-1, then writes, -1 for none
+  longint opened_seq[NUM_BANKS];
+  longint late_acts;
+  longint max_wait;  // clocks from allocation to the last column of an entry
+  longint mode_since;
+  bit mode_prev;
+
+  function automatic int oldest_urgent(bit is_write);
+    int found;
+    longint seq;
+    found = -1;
+    seq = 0;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      entry_t q;
+      bit ready;
+      q = is_write ? wr_q[e] : rd_q[e];
+      ready = 0;
+      for (int p = 0; p < COLS; p++) if (can_issue(q, p)) ready = 1;
+      if (ready && clock_count - q.alloc_at >= urgent_age && (found < 0 || q.seq < seq)) begin
+        found = e;
+        seq = q.seq;
+      end
+    end
+    return found;
+  endfunction
+
+  task automatic note_act(int bank, int row);
+    int e;
+    bit is_write;
+    is_write = sc_write_mode;
+    e = oldest_urgent(is_write);
+    if (e >= 0 && (is_write ? (wr_q[e].bank != bank || wr_q[e].row != row) :
+                   (rd_q[e].bank != bank || rd_q[e].row != row)))
+      e = -1;
+    opened_id[bank] = -1;
+    if (e >= 0) begin
+      opened_id[bank]  = is_write ? e + QUEUE_DEPTH : e;
+      opened_seq[bank] = is_write ? wr_q[e].seq : rd_q[e].seq;
+      if (clock_count - mode_since >= LATE_ACT) late_acts++;
+    end
+  endtask
+
+  task automatic check_pre(int bank);
+    entry_t q;
+    string kind;
+    if (opened_id[bank] < 0) return;
+    q = (opened_id[bank] >= QUEUE_DEPTH) ? wr_q[opened_id[bank]-QUEUE_DEPTH] : rd_q[opened_id[bank]];
+    kind = (opened_id[bank] >= QUEUE_DEPTH) ? "write" : "read";
+    if (two_rows && q.valid && q.seq == opened_seq[bank] && q.pend != 0)
+      fail($sformatf("bank %0d closed with columns %b of the urgent %s it was opened for", bank, q.pend,
+                     kind));
+    opened_id[bank] = -1;
+  endtask
+
   // Grants on the port are checked and cleared with a one-clock delay, as rsd_rq does.
   task automatic take_grant(int slot);
     int e;
@@ -408,6 +484,8 @@ module tb_sched;
         fail("write chunk mismatch");
       if (last_act_row[b] != wr_q[e].row) fail($sformatf("write to bank %0d row mismatch", b));
       wr_q[e].pend[p] = 0;
+      if (wr_q[e].pend == 0 && clock_count - wr_q[e].alloc_at > max_wait)
+        max_wait = clock_count - wr_q[e].alloc_at;
       check_ap(slot, e + QUEUE_DEPTH, b, wr_q[e].row, wr_q[e].pend);
       issued_writes++;
     end else begin
@@ -417,6 +495,8 @@ module tb_sched;
         fail("read chunk mismatch");
       if (last_act_row[b] != rd_q[e].row) fail($sformatf("read to bank %0d row mismatch", b));
       rd_q[e].pend[p] = 0;
+      if (rd_q[e].pend == 0 && clock_count - rd_q[e].alloc_at > max_wait)
+        max_wait = clock_count - rd_q[e].alloc_at;
       check_ap(slot, e, b, rd_q[e].row, rd_q[e].pend);
       if (hot_row && rd_q[e].row == 1) lone_reads++;
       issued_reads++;
@@ -472,7 +552,10 @@ module tb_sched;
       for (int b = 0; b < NUM_BANKS; b++) begin
         last_act_row[b] = -1;
         row_used[b] = 0;
+        opened_id[b] = -1;
       end
+      mode_since = 0;
+      mode_prev = 0;
       last_dir  = 0;
       hold_prev = 0;
       for (int id = 0; id < 2 * QUEUE_DEPTH; id++) begin
@@ -485,9 +568,16 @@ module tb_sched;
       clock_count <= clock_count + 1;
 
       // Port commands of the clock that ends here
+      if (sc_write_mode != mode_prev) mode_since = clock_count;
+      mode_prev = sc_write_mode;
       if (sc_row_valid && sc_row_cmd == RSD_CMD_ACT) begin
         last_act_row[sc_row_bank] = sc_row_row;
         row_used[sc_row_bank] = 0;
+        note_act(sc_row_bank, sc_row_row);
+      end
+      if (sc_row_valid && sc_row_cmd == RSD_CMD_PRE) check_pre(sc_row_bank);
+      if (sc_row_valid && sc_row_cmd == RSD_CMD_PREA) begin
+        for (int b = 0; b < NUM_BANKS; b++) check_pre(b);
       end
       for (int s = 0; s < 2; s++) if (sc_col_valid[s]) take_grant(s);
       if (sc_col_valid != 0) begin
@@ -524,7 +614,24 @@ module tb_sched;
         if (wr_q[e].valid && clock_count - wr_q[e].alloc_at > watchdog)
           fail($sformatf("write entry %0d waited past %0d clocks", e, watchdog));
       end
-      if (traffic_on) begin
+      if (traffic_on && gap_max != 0) begin
+        if (clock_count >= next_request_at && (request_limit == 0 || allocated < request_limit)) begin
+          bit is_write;
+          is_write = $urandom_range(0, 1);
+          for (int e = 0; e < QUEUE_DEPTH; e++) begin
+            if (is_write && !wr_q[e].valid) begin
+              wr_q[e] = new_entry(1);
+              next_request_at = clock_count + $urandom_range(0, gap_max);
+              break;
+            end
+            if (!is_write && !rd_q[e].valid) begin
+              rd_q[e] = new_entry(0);
+              next_request_at = clock_count + $urandom_range(0, gap_max);
+              break;
+            end
+          end
+        end
+      end else if (traffic_on) begin
         if ($urandom_range(0, 99) < write_percent) begin
           for (int e = 0; e < QUEUE_DEPTH; e++) begin
             if (!wr_q[e].valid) begin
@@ -545,6 +652,13 @@ module tb_sched;
       rq_hold_pos <= ($urandom_range(0, 99) < hold_percent) ? COLS'(1 << $urandom_range(0, 3)) : 0;
       drive_queues();
     end
+  end
+
+  // Longest window extension, for the log only
+  int max_extend;
+
+  always @(posedge clk) begin
+    if (rst_n && int'(u_dut.extend_count_q) > max_extend) max_extend = int'(u_dut.extend_count_q);
   end
 
   // OPTIONAL COMMAND TRACE
@@ -760,6 +874,12 @@ module tb_sched;
     t_ras = RSD_TRAS_SL;
     t_ras_ps = RSD_TRAS_PS;
     min_forced_beside_act = 0;
+    t_rcd = RSD_TRCD_SL;
+    two_rows = 0;
+    gap_max = 0;
+    request_limit = 0;
+    rcd_sweep = {};
+    min_late_acts = 0;
   endtask
 
   task automatic configure();
@@ -890,6 +1010,39 @@ module tb_sched;
         stop_interval = 1500;
         min_forced_beside_act = 100;
       end
+      // Single-column reads and writes to two rows of one bank, every one urgent soon after it is
+      // queued. tRCD is longer than a window, so a row opened late in a window keeps the mode past its
+      // dwell until its column has gone, or the other direction precharges it before the column.
+      "rcd_livelock", "rcd_sweep", "late_act": begin
+        two_rows = 1;
+        gap_max = 40;
+        request_limit = 40;
+        urgent_age = 20;
+        policy = RSD_POLICY_OPEN;
+        block_percent = 0;
+        partial_percent = 0;
+        rmw_percent = 0;
+        hold_percent = 0;
+        t_rcd = 80;
+        watchdog = 30000;
+        drain_clocks = 60000;
+        run_clocks = 2000;
+        if (test_name == "rcd_sweep") begin
+          rcd_sweep = {70, 96, 150, 255, 256, 383, 450, 511};
+          // Each seed also runs a value drawn from the range.
+          rcd_sweep.push_back($urandom_range(70, 511));
+        end
+        // At the default timing more traffic and rows opened late in a window are needed.
+        if (test_name == "late_act") begin
+          t_rcd = RSD_TRCD_SL;
+          request_limit = 0;
+          gap_max = 6;
+          run_clocks = 20000;
+          drain_clocks = 6000;
+          watchdog = 5000;
+          min_late_acts = 20;
+        end
+      end
       "adaptive_mixed": begin
         policy = RSD_POLICY_ADAPTIVE;
         idle_close = 20;
@@ -927,6 +1080,10 @@ module tb_sched;
     ref_done = 0;
     stops_done = 0;
     forced_beside_act = 0;
+    late_acts = 0;
+    max_wait = 0;
+    max_extend = 0;
+    next_request_at = 0;
     expect_turnarounds = 0;
     expect_row_hits = 0;
     pair_clocks = 0;
@@ -942,26 +1099,42 @@ module tb_sched;
     void'($urandom(seed));
     set_defaults();
     configure();
-    rst_n = 1'b0;
-    repeat (5) @(posedge clk);
-    #1 rst_n = 1'b1;
-    traffic_on = 1;
-    for (int k = 1; k <= run_clocks; k++) begin
-      @(posedge clk);
-      if (reset_period != 0 && k % reset_period == 0) begin
-        #1 rst_n = 1'b0;
-        repeat (3) @(posedge clk);
-        #1 rst_n = 1'b1;
-        resets++;
+    if (rcd_sweep.size() == 0) rcd_sweep.push_back(t_rcd);
+    foreach (rcd_sweep[run]) begin
+      t_rcd = rcd_sweep[run];
+      if (rcd_sweep.size() > 1) begin
+        policy = RSD_POLICY_W'(run % 3);
+        $display("%s: tRCD %0d slots, row policy %0d", test_name, t_rcd, policy);
       end
-    end
-    traffic_on = 0;
-    for (int k = 0; k < drain_clocks; k++) begin
-      bit empty;
-      @(posedge clk);
-      empty = 1;
-      for (int e = 0; e < QUEUE_DEPTH; e++) if (rd_q[e].valid || wr_q[e].valid) empty = 0;
-      if (empty) break;
+      rst_n = 1'b0;
+      repeat (5) @(posedge clk);
+      #1 rst_n = 1'b1;
+      if (request_limit != 0) request_limit = int'(allocated) + 40;
+      traffic_on = 1;
+      for (int k = 1; (k <= run_clocks || (request_limit != 0 && allocated < request_limit)) &&
+           k <= run_clocks + drain_clocks; k++) begin
+        @(posedge clk);
+        if (reset_period != 0 && k % reset_period == 0) begin
+          #1 rst_n = 1'b0;
+          repeat (3) @(posedge clk);
+          #1 rst_n = 1'b1;
+          resets++;
+        end
+      end
+      traffic_on = 0;
+      for (int k = 0; k < drain_clocks; k++) begin
+        bit empty;
+        @(posedge clk);
+        empty = 1;
+        for (int e = 0; e < QUEUE_DEPTH; e++) if (rd_q[e].valid || wr_q[e].valid) empty = 0;
+        if (empty) break;
+      end
+      if (rcd_sweep.size() > 1) begin
+        $display("%s: longest window extension %0d of %0d clocks", test_name, max_extend,
+                 int'(u_dut.extend_limit_q));
+        max_extend = 0;
+      end
+      if (errors != 0) break;
     end
     repeat (3) @(posedge clk);
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
@@ -969,6 +1142,8 @@ module tb_sched;
       if (wr_q[e].valid) fail($sformatf("write entry %0d never served", e));
     end
     if (ref_interval != 0 && ref_done == 0) fail("no refresh went out");
+    if (late_acts < min_late_acts)
+      fail($sformatf("%0d urgent ACTs late in a window, below %0d", late_acts, min_late_acts));
     if (forced_beside_act < min_forced_beside_act)
       fail($sformatf("%0d forced refreshes met a waiting urgent ACT, below %0d", forced_beside_act,
                      min_forced_beside_act));
@@ -991,7 +1166,10 @@ module tb_sched;
              allocated, issued_reads, issued_writes, pair_clocks, clock_count);
     $display("%s: %0d turnarounds, %0d row hits, %0d refreshes, %0d stops", test_name, turnarounds,
              row_hits, ref_done, stops_done);
-    $display("%s: %0d forced refreshes beside a waiting urgent ACT", test_name, forced_beside_act);
+    $display("%s: %0d forced refreshes beside a waiting urgent ACT, %0d urgent ACTs late in a window",
+             test_name, forced_beside_act, late_acts);
+    $display("%s: longest entry wait %0d clocks, longest window extension %0d of %0d clocks", test_name,
+             max_wait, max_extend, int'(u_dut.extend_limit_q));
     if (u_timing.errors != 0) begin
       $display("FAIL %s: timing, %s", test_name, u_timing.first_error);
       $fatal(1);
