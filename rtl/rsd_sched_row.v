@@ -16,10 +16,6 @@ module rsd_sched_row #(
     init_req_mr,
     init_req_value,
     urgent_row_s1,
-    rd_first_act_s1,
-    rd_first_bank_s1,
-    wr_first_act_s1,
-    wr_first_bank_s1,
     bk_open,
     bk_act_ok,
     bk_pre_ok,
@@ -55,7 +51,10 @@ module rsd_sched_row #(
     sc_row_mr,
     sc_row_value,
     sc_ref_ack,
-    sc_init_ack
+    sc_init_ack,
+    sc_row_urgent_act,
+    sc_row_write,
+    sc_row_entry
 );
 
   `include "rsd_defs.vh"
@@ -78,10 +77,6 @@ module rsd_sched_row #(
   input wire [RSD_MR_NUM_W-1:0] init_req_mr;
   input wire [RSD_MR_VALUE_W-1:0] init_req_value;
   input wire urgent_row_s1;  // an urgent entry needs an ACT or a PRE
-  input wire rd_first_act_s1;  // the oldest urgent read needs an ACT to a closed bank
-  input wire [RSD_BANK_W-1:0] rd_first_bank_s1;
-  input wire wr_first_act_s1;
-  input wire [RSD_BANK_W-1:0] wr_first_bank_s1;
 
   // BANK STATE AND LEGALITY
   input wire [NUM_BANKS-1:0] bk_open;
@@ -128,6 +123,11 @@ module rsd_sched_row #(
   output reg [RSD_MR_VALUE_W-1:0] sc_row_value;
   output reg sc_ref_ack;
   output reg sc_init_ack;
+
+  // QUEUE ENTRY OF AN URGENT ACT ON THE ROW SLOT
+  output reg sc_row_urgent_act;
+  output reg sc_row_write;
+  output reg [ENTRY_W-1:0] sc_row_entry;
 
   // BANK FLAGS OVER ALL BANK CODES
   wire [NUM_CODES-1:0] open_pad;
@@ -197,6 +197,8 @@ module rsd_sched_row #(
   reg entry_act;
   reg [RSD_BANK_W-1:0] entry_bank;
   reg [ROW_W-1:0] entry_row;
+  reg entry_write;
+  reg [ENTRY_W-1:0] entry_index;
   integer row_cand;
 
   always @* begin
@@ -219,12 +221,16 @@ module rsd_sched_row #(
     entry_act = 1'b0;
     entry_bank = {RSD_BANK_W{1'b0}};
     entry_row = {ROW_W{1'b0}};
+    entry_write = 1'b0;
+    entry_index = {ENTRY_W{1'b0}};
     for (row_cand = NUM_ROW_CANDS - 1; row_cand >= 0; row_cand = row_cand - 1) begin
       if (row_legal[row_cand]) begin
-        entry_go   = 1'b1;
-        entry_act  = row_act_s2[row_cand];
-        entry_bank = row_bank_s2[row_cand*RSD_BANK_W+:RSD_BANK_W];
-        entry_row  = row_row_s2[row_cand*ROW_W+:ROW_W];
+        entry_go    = 1'b1;
+        entry_act   = row_act_s2[row_cand];
+        entry_bank  = row_bank_s2[row_cand*RSD_BANK_W+:RSD_BANK_W];
+        entry_row   = row_row_s2[row_cand*ROW_W+:ROW_W];
+        entry_write = row_write_s2[row_cand];
+        entry_index = row_entry_s2[row_cand*ENTRY_W+:ENTRY_W];
       end
     end
     for (row_cand = NUM_ROW_CANDS - 1; row_cand >= 0; row_cand = row_cand - 1) begin
@@ -233,6 +239,8 @@ module rsd_sched_row #(
         entry_act = row_act_s2[row_cand];
         entry_bank = row_bank_s2[row_cand*RSD_BANK_W+:RSD_BANK_W];
         entry_row = row_row_s2[row_cand*ROW_W+:ROW_W];
+        entry_write = row_write_s2[row_cand];
+        entry_index = row_entry_s2[row_cand*ENTRY_W+:ENTRY_W];
       end
     end
   end
@@ -250,20 +258,13 @@ module rsd_sched_row #(
   reg [RSD_MR_VALUE_W-1:0] row_next_value;
   reg ref_ack_next;
   reg init_ack_next;
+  reg urgent_act_next;
 
   // A waiting init request holds back unforced refresh, which could otherwise
   // keep some bank busy and starve an MRS forever. An urgent entry that needs a
   // row command holds it back for the same reason.
-  // A forced PRE or REFpb of another bank waits while the oldest urgent entry of either
-  // direction needs an ACT, so a REFpb cannot restart tRREFD under it. The ACT of that entry is
-  // legal within its own timers, so the wait is short. A channel stop lifts it, because the stop
-  // holds the ACT back and the update ack waits for forced refresh.
-  wire first_act_hold = ~init_stop & ((ref_req_cmd == RSD_CMD_PRE) | (ref_req_cmd == RSD_CMD_REFPB)) &
-      ((rd_first_act_s1 & (rd_first_bank_s1 != ref_req_bank)) |
-       (wr_first_act_s1 & (wr_first_bank_s1 != ref_req_bank)));
-
   assign ref_go = ref_req_valid & ~sc_ref_ack & ref_legal &
-      (ref_req_forced ? ~first_act_hold : (~init_req_valid & ~urgent_row_s1));
+      (ref_req_forced | (~init_req_valid & ~urgent_row_s1));
   assign init_go = init_req_valid & ~sc_init_ack & init_legal;
   assign forced_go = ref_go & ref_req_forced;
   assign idle_go = idle_valid_s2 & ~init_stop & pre_ok_pad[idle_bank_s2] & open_pad[idle_bank_s2];
@@ -277,6 +278,7 @@ module rsd_sched_row #(
     row_next_value = {RSD_MR_VALUE_W{1'b0}};
     ref_ack_next = 1'b0;
     init_ack_next = 1'b0;
+    urgent_act_next = 1'b0;
     if (forced_go || (ref_go && !entry_go && !init_go)) begin
       row_next_valid = 1'b1;
       row_next_cmd   = ref_req_cmd;
@@ -284,9 +286,10 @@ module rsd_sched_row #(
       ref_ack_next   = 1'b1;
     end else if (entry_urgent_go || (entry_go && !init_go)) begin
       row_next_valid = 1'b1;
-      row_next_cmd   = entry_act ? RSD_CMD_ACT : RSD_CMD_PRE;
-      row_next_bank  = entry_bank;
-      row_next_row   = entry_row;
+      row_next_cmd = entry_act ? RSD_CMD_ACT : RSD_CMD_PRE;
+      row_next_bank = entry_bank;
+      row_next_row = entry_row;
+      urgent_act_next = entry_urgent_go & entry_act;
     end else if (init_go) begin
       row_next_valid = 1'b1;
       row_next_cmd = init_req_cmd;
@@ -318,6 +321,9 @@ module rsd_sched_row #(
       sc_row_value <= {RSD_MR_VALUE_W{1'b0}};
       sc_ref_ack   <= 1'b0;
       sc_init_ack  <= 1'b0;
+      sc_row_urgent_act <= 1'b0;
+      sc_row_write <= 1'b0;
+      sc_row_entry <= {ENTRY_W{1'b0}};
     end else begin
       sc_row_valid <= row_next_valid & ~row_cancel;
       sc_row_cmd   <= row_next_cmd;
@@ -327,6 +333,9 @@ module rsd_sched_row #(
       sc_row_value <= row_next_value;
       sc_ref_ack   <= ref_ack_next & ~row_cancel;
       sc_init_ack  <= init_ack_next & ~row_cancel;
+      sc_row_urgent_act <= urgent_act_next & ~row_cancel;
+      sc_row_write <= entry_write;
+      sc_row_entry <= entry_index;
     end
   end
 
