@@ -486,8 +486,9 @@ Read/write mode
 
 The mode rules use these terms, each taken from the queue state of one clock:
 
-- A column may issue when its data is whole (for a write) and no older access to the same column holds it
-  back.
+- A column may issue when its data is whole (for a write), no older access to the same column holds it back,
+  and refresh does not hold its bank. Refresh holds a bank at the forced level outside a yield, and every bank
+  during the all-bank fallback and from the start of a self-refresh entry to the end of its exit.
 - An entry is live when it has a column that may issue, unless its bank is open, the entry misses the open
   row, and an entry of the other direction with a column that may issue hits it.
 - W is the number of write entries with a column that may issue, leaving out columns on the port in that clock
@@ -507,9 +508,9 @@ The PC switches as follows:
   switches.
 - The switch at the end of the dwell waits while an urgent entry of the mode, for which an ACT went out in a
   clock of the mode, still hits the row that ACT opened and has a column that may issue and is not on the
-  port. The mode is extended this way for at most E = h(tRCD + 3 c) + 4 clocks in which both directions have
-  urgent entries after the dwell, with h and c as in the age cap (13 clocks in the default set). A row opened
-  late in a window therefore serves its chunk before the urgent entries of the other direction may close it.
+  port. The mode is extended this way for at most E clocks in which both directions have urgent entries after
+  the dwell, E being the window extension of the age cap (13 clocks in the default set). A row opened late in a
+  window therefore serves its chunk before the urgent entries of the other direction may close it.
 
 The first column command of the new mode can reach the port four clocks after the queue state that caused the
 switch. Because the batch must drain before the low watermark can end write mode, a read queue that never runs
