@@ -43,8 +43,9 @@ module rsd_ref #(
 
   localparam integer BANK_IDX_W = $clog2(NUM_BANKS);
   localparam integer IDLE_W = 16;
-  // Below nine banks the limit is clipped to fit the count, and the fallback never starts.
-  localparam integer FALLBACK_INT = RSD_FALLBACK_BANKS < NUM_BANKS ? RSD_FALLBACK_BANKS : NUM_BANKS;
+  // Below 16 banks, as in the formal runs, the limit is half the banks.
+  localparam integer HALF_BANKS_INT = NUM_BANKS / 2;
+  localparam integer FALLBACK_INT = RSD_FALLBACK_BANKS < HALF_BANKS_INT ? RSD_FALLBACK_BANKS : HALF_BANKS_INT;
   localparam [BANK_IDX_W:0] FALLBACK_BANKS = FALLBACK_INT[BANK_IDX_W:0];
 
   // Debt levels of the refresh policy
