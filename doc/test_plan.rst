@@ -204,15 +204,20 @@ operation, which writes a timing register and hands its slot count to the device
 
 At the reset registers S is 4,929 clocks at depth 32, above the reset AGE_CAP of 4,096, so a run at 48 banks
 and depth 32 that keeps the reset cap gives no bound, and the age checker checks none of its waits. The two
-age_urgent cases run reads and whole writes of both directions on a few banks at the 4x rate, behind row-hit
-streams, with every bank starting at the forced level:
+age_urgent cases run reads and whole writes of both directions on a few banks behind read streams, with every
+bank starting at the forced level:
 
 - case_age_urgent_raised_cap (48 banks, depth 32) sets AGE_CAP to 4,992, S rounded up to a multiple of 64,
-  before INIT_START, so entries turn urgent after 63 clocks and every wait is checked against the cap.
-- case_age_urgent_reset_cap (16 banks, depth 8) keeps the reset cap, where S is 1,825 clocks and entries turn
-  urgent after 2,271. Read streams keep the read queue of PC0 full, and its writes come one every 900 clocks
-  to a bank of their own, so they stay below the high watermark and, with a read entry always live, wait in
-  read mode until they turn urgent.
+  before INIT_START, so entries turn urgent after 63 clocks and every wait is checked against the cap. It runs
+  at the 4x rate behind a row-hit stream.
+- case_age_urgent_reset_cap (16 banks, depth 8) keeps the reset cap and programs tREFI to 8,191 slots, where S
+  is 1,415 clocks and entries turn urgent after 8,825. Row-miss streams on two banks keep a read of PC0 live
+  in every clock, and one whole write at a time goes to a bank of its own, so W stays below the high watermark
+  and each write waits in read mode until it turns urgent. No WR may come within AGE_CAP - S - 10 clocks of
+  its AW, and it must come within S + 100 clocks after that. The streams start once refresh has pulled the
+  idle banks in to -6. At 60 C the ticks are 4,095 clocks apart, so the 11 ticks at most before the last WR
+  leave the stream banks and the write bank below the forced level. The case reads their debts from the
+  device model before the streams start and after the last write.
 
 Each requires at least one checked wait above the urgency threshold (``expect_age_wait``), a count of waits
 checked against the cap (``expect_age_checked``) and the refreshes of the hot bank that its ticks call for,

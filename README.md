@@ -270,11 +270,6 @@ Tests marked known in the test lists run in every CI run, and their failure does
   bank of an older urgent entry is forced, its entries are hidden, and the ACT of a younger urgent entry on
   another bank can then hold the forced PRE and REFpb of that bank, up to max(Q, L) + 3 clocks each. Neither S
   nor the margin of the debt bound counts this delay. Found by reasoning, not yet shown by a test.
-- case_age_urgent_reset_cap (16 banks, depth 8) is marked known. It keeps the read queue of PC0 full of row hits
-  on two banks and sends one whole write every 900 clocks to a third bank, expecting the write to wait in read
-  mode until it turns urgent after 2,271 clocks, but no checked wait passes 376 clocks. Whether the write mode
-  starts because no read entry is live (every read column already issued) or because the block leaves read
-  mode earlier than the mode rules allow is not yet found.
 - The refresh hold for the oldest urgent ACT also applies while a controller update waits for no bank to be
   forced, and the rise bound of ctrl_update_req does not count it. With every entry urgent (a threshold of
   zero, as an earlier form of the no-bound rule gave at depth 32) case_ctrl_hold at 48 banks and depth 32 saw
