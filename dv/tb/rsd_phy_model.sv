@@ -40,6 +40,7 @@ module rsd_phy_model #(
   localparam integer REFAB_CLOCKS = RSD_TRFCAB_PS / RSD_CLOCK_PS;
   localparam integer REFPB_CLOCKS = 8;  // a PRE and a REFpb, four clocks each
   localparam integer REFPB_REPEAT_CLOCKS = RSD_TRFCPB_PS / RSD_CLOCK_PS;
+  localparam longint REFRESH_LOG_PS = 64'd8192 * RSD_CLOCK_PS;  // longer than any bound and tRFCab
   // Worst case of the acknowledge bound table for the bank count, whatever refresh runs before the ack
   localparam integer UPDATE_ACK_LIMIT = (NUM_BANKS <= 16) ? 516 : (NUM_BANKS <= 32) ? 608 : 800;
   localparam integer DEBT_FORCED = 6;  // refresh debt of a forced bank
@@ -51,6 +52,23 @@ module rsd_phy_model #(
   localparam bit QUIESCE_SERVES_PHY = 1'b0;
 
   typedef logic [RSD_COL_DATA_W-1:0] column_t;
+
+  typedef struct {
+    longint at;  // time of the edge that sampled the command
+    int pc;
+    bit all_bank;
+    int bank;
+    bit forced;  // REFpb to a bank at the forced level
+  } refresh_record_t;
+
+  // Terms of the per-PC acknowledge bound over one window
+  typedef struct {
+    int refabs;
+    int forced_refpbs;
+    int most_to_one_bank;
+    int refab_carry;
+    int clocks;
+  } bound_terms_t;
 
   input wire clk;
   input wire rst_n;
@@ -108,6 +126,7 @@ module rsd_phy_model #(
 
   write_owed_t writes_owed[$];
   read_owed_t reads_owed[$];
+  refresh_record_t refresh_log[$];
 
   // RUN STATE
   longint clock;  // clock whose port values are sampled at this edge
@@ -117,9 +136,6 @@ module rsd_phy_model #(
   longint last_edge;
   bit update_acked;
   int update_wait;
-  int update_refabs[RSD_NUM_PC];  // REFab issued while the ack is awaited
-  int update_refpbs[RSD_NUM_PC];  // REFpb issued while the ack is awaited
-  int update_bank_refpbs[RSD_NUM_PC][int];  // the same per bank
   int update_unforced[RSD_NUM_PC];  // REFpb below the forced level while the ack is awaited
   int update_unforced_max;  // largest of those counts in one update
   int update_owed_max;  // most banks of one PC owing refresh below the forced level at a request that met
@@ -151,8 +167,6 @@ module rsd_phy_model #(
     last_edge = -1;
     update_acked = 0;
     update_wait = 0;
-    update_refabs = '{default: 0};
-    update_refpbs = '{default: 0};
     update_unforced = '{default: 0};
     update_unforced_max = 0;
     update_owed_max = 0;
@@ -350,33 +364,171 @@ module rsd_phy_model #(
   endfunction
 
   // UPDATE HANDSHAKES
-  // The ack is due within the specification's 96 clocks, plus tRFCab for each REFab, eight clocks for
-  // each REFpb and tRFCpb for each REFpb past the first of the bank with the most, taking the PC with
-  // the larger sum. Every REFpb counts, forced or not, because an unforced one holds the refresh
-  // pipeline as long. The ack is also due within UPDATE_ACK_LIMIT, however many REFpb went out. The
-  // request and ack are sampled like every other port, so the clock of the request drop may still show
-  // the ack set, and the clock after it must not. A request that meets ctrl_update_req set before its
-  // ack restarts both counts, with the refresh terms, in the clock after ctrl_update_req drops. That
-  // includes one raised in the controller quiesce unless QUIESCE_SERVES_PHY.
-  function automatic int update_ack_bound();
+  // The acknowledge bound of the specification holds with the default timing set, and with any set in which
+  // tRAS, tRP, WR to PRE, tRFCpb and tRFCab are no longer and tREFI is no shorter. The device models hold
+  // the limits that the test programmed.
+  function automatic longint device_limit_ps(int pc, int index);
+    return (pc == 0) ? g_pc[0].u_dev.device.limit_ps[index] : g_pc[1].u_dev.device.limit_ps[index];
+  endfunction
+
+  function automatic bit update_bound_applies();
+    int no_longer[5] = '{
+        rsd_dev_pkg::T_RAS,
+        rsd_dev_pkg::T_RP,
+        rsd_dev_pkg::T_WR2PRE,
+        rsd_dev_pkg::T_RFCPB,
+        rsd_dev_pkg::T_RFCAB
+    };
+    for (int pc = 0; pc < RSD_NUM_PC; pc++) begin
+      foreach (no_longer[n])
+      if (device_limit_ps(pc, no_longer[n]) > rsd_dev_pkg::DEFAULT_PS[no_longer[n]]) return 0;
+      if (device_limit_ps(pc, rsd_dev_pkg::T_REFI) < rsd_dev_pkg::DEFAULT_PS[rsd_dev_pkg::T_REFI]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Every REFpb and REFab with the debt of its bank before the command, kept long enough for any window
+  function automatic void log_refresh();
+    longint now = longint'($time);
+    while (refresh_log.size() != 0 && refresh_log[0].at < now - REFRESH_LOG_PS) void'(refresh_log.pop_front());
+    for (int pc = 0; pc < RSD_NUM_PC; pc++) begin
+      int cmd = phy_row_cmd[pc*RSD_ROW_CMD_W+:RSD_ROW_CMD_W];
+      int bank = {
+        phy_row_sid[pc*RSD_SID_W+:RSD_SID_W],
+        phy_row_bg[pc*RSD_BG_W+:RSD_BG_W],
+        phy_row_ba[pc*RSD_BA_W+:RSD_BA_W]
+      };
+      if (!phy_row_valid[pc] || (cmd != RSD_CMD_REFPB && cmd != RSD_CMD_REFAB)) continue;
+      refresh_log.push_back('{
+          at: now,
+          pc: pc,
+          all_bank: cmd == RSD_CMD_REFAB,
+          bank: bank,
+          forced: cmd == RSD_CMD_REFPB && refresh_debt(pc, bank) >= DEBT_FORCED
+      });
+    end
+  endfunction
+
+  // Terms of one PC over the clocks sampled from first_edge up to the current edge. A REFab costs tRFCab
+  // of the default set, a forced REFpb a PRE and itself, and each forced REFpb past the first of the bank
+  // with the most tRFCpb of the default set. An unforced REFpb is left out, because only forced refresh goes
+  // out in the window apart from the one that the specification counts in the 96 clocks. The carry (W) runs
+  // from the first clock to the end of the programmed tRFCab of a REFab issued before it.
+  function automatic bound_terms_t bound_terms(int pc, longint first_edge);
+    bound_terms_t terms = '{default: 0};
+    int per_bank[int];
+    longint now = longint'($time);
+    longint last_refab = -1;
+    foreach (refresh_log[i]) begin
+      if (refresh_log[i].pc != pc || refresh_log[i].at >= now) continue;
+      if (refresh_log[i].at < first_edge) begin
+        if (refresh_log[i].all_bank) last_refab = refresh_log[i].at;
+      end else if (refresh_log[i].all_bank) begin
+        terms.refabs++;
+      end else if (refresh_log[i].forced) begin
+        int bank = refresh_log[i].bank;
+        per_bank[bank] = per_bank.exists(bank) ? per_bank[bank] + 1 : 1;
+        terms.forced_refpbs++;
+        if (per_bank[bank] > terms.most_to_one_bank) terms.most_to_one_bank = per_bank[bank];
+      end
+    end
+    if (terms.most_to_one_bank == 0) terms.most_to_one_bank = 1;
+    if (last_refab >= 0) begin
+      longint run_clocks = (device_limit_ps(pc, rsd_dev_pkg::T_RFCAB) + RSD_CLOCK_PS - 1) / RSD_CLOCK_PS;
+      longint carry = (last_refab - first_edge) / RSD_CLOCK_PS + run_clocks;
+      if (carry > 0) terms.refab_carry = int'(carry);
+    end
+    terms.clocks = REFAB_CLOCKS * terms.refabs + REFPB_CLOCKS * terms.forced_refpbs +
+        REFPB_REPEAT_CLOCKS * (terms.most_to_one_bank - 1) + terms.refab_carry;
+    return terms;
+  endfunction
+
+  function automatic int update_bound_since(longint first_edge);
     int refresh = 0;
-    foreach (update_refabs[pc]) begin
-      int repeats = 0;
-      int clocks;
-      foreach (update_bank_refpbs[pc][bank])
-      if (update_bank_refpbs[pc][bank] - 1 > repeats) repeats = update_bank_refpbs[pc][bank] - 1;
-      clocks = update_refabs[pc] * REFAB_CLOCKS + update_refpbs[pc] * REFPB_CLOCKS +
-          repeats * REFPB_REPEAT_CLOCKS;
-      if (clocks > refresh) refresh = clocks;
+    for (int pc = 0; pc < RSD_NUM_PC; pc++) begin
+      bound_terms_t terms = bound_terms(pc, first_edge);
+      if (terms.clocks > refresh) refresh = terms.clocks;
     end
     return RSD_UPDATE_ACK_MAX + refresh;
   endfunction
 
+  function automatic string bound_terms_text(longint first_edge);
+    string text = "";
+    for (int pc = 0; pc < RSD_NUM_PC; pc++) begin
+      bound_terms_t terms = bound_terms(pc, first_edge);
+      text = {
+        text,
+        $sformatf(
+            "%sPC%0d A %0d B %0d K %0d W %0d (%0d clocks)",
+            (pc == 0) ? "" : ", ",
+            pc,
+            terms.refabs,
+            terms.forced_refpbs,
+            terms.most_to_one_bank,
+            terms.refab_carry,
+            terms.clocks
+        )
+      };
+    end
+    return text;
+  endfunction
+
+  // An ack, or the rise of ctrl_update_req, seen latency clocks after the first clock of its bound. Both
+  // the per-PC bound and the fixed figure of the bank count apply. The runner calls this for
+  // ctrl_update_req with the due clock, which only it can count from the registers.
+  function automatic void check_update_bound(string what, int latency);
+    longint first_edge = longint'($time) - longint'(latency) * RSD_CLOCK_PS;
+    longint first_clock = longint'(rsd_tb_pkg::cycle) - latency;
+    int bound;
+    if (!update_bound_applies()) begin
+      rsd_tb_pkg::note("phy", $sformatf(
+                       "%s %0d clocks after clock %0d, not checked: timing registers outside the acknowledge bound's set",
+                       what,
+                       latency,
+                       first_clock
+                       ));
+      return;
+    end
+    bound = update_bound_since(first_edge);
+    if (latency > bound)
+      rsd_tb_pkg::fail("phy", $sformatf(
+                       "%s in clock %0d, %0d clocks after clock r = %0d, per-PC bound %0d: %s",
+                       what,
+                       rsd_tb_pkg::cycle,
+                       latency,
+                       first_clock,
+                       bound,
+                       bound_terms_text(
+                           first_edge
+                       )
+                       ));
+    if (latency <= bound && latency <= UPDATE_ACK_LIMIT)
+      rsd_tb_pkg::note("phy", $sformatf(
+                       "%s %0d clocks after clock r = %0d, per-PC bound %0d: %s",
+                       what,
+                       latency,
+                       first_clock,
+                       bound,
+                       bound_terms_text(
+                           first_edge
+                       )
+                       ));
+    if (latency > UPDATE_ACK_LIMIT)
+      rsd_tb_pkg::fail("phy", $sformatf(
+                       "%s in clock %0d, %0d clocks after clock r = %0d, fixed bound %0d: %s",
+                       what,
+                       rsd_tb_pkg::cycle,
+                       latency,
+                       first_clock,
+                       UPDATE_ACK_LIMIT,
+                       bound_terms_text(
+                           first_edge
+                       )
+                       ));
+  endfunction
+
   function automatic void clear_update_counts();
-    update_refabs = '{default: 0};
-    update_refpbs = '{default: 0};
     update_unforced = '{default: 0};
-    foreach (update_bank_refpbs[pc]) update_bank_refpbs[pc].delete();
   endfunction
 
   // Debts of the device models when an update request rises, which tells a test whether owed banks met a
@@ -393,6 +545,10 @@ module rsd_phy_model #(
     end
   endfunction
 
+  // The request and ack are sampled like every other port, so the clock of the request drop may still show
+  // the ack set, and the clock after it must not. A request that meets ctrl_update_req set before its ack
+  // restarts its bound in the clock after ctrl_update_req drops. That includes one raised in the controller
+  // quiesce unless QUIESCE_SERVES_PHY.
   function automatic void update_checks();
     if (phy_update_req && !prev_update_req) begin
       update_after_ctrl = ctrl_update_req || !QUIESCE_SERVES_PHY;
@@ -404,20 +560,7 @@ module rsd_phy_model #(
         clear_update_counts();
       end else if (!update_acked && phy_update_ack) begin
         update_acked = 1;
-        if (update_wait > update_ack_bound())
-          rsd_tb_pkg::fail(
-              "phy", $sformatf(
-              "phy_update_ack after %0d clocks, bound %0d", update_wait, update_ack_bound()));
-        if (update_wait > UPDATE_ACK_LIMIT)
-          rsd_tb_pkg::fail("phy", $sformatf(
-                           "phy_update_ack after %0d clocks, fixed bound %0d (REFab %0d/%0d, REFpb %0d/%0d)",
-                           update_wait,
-                           UPDATE_ACK_LIMIT,
-                           update_refabs[0],
-                           update_refabs[1],
-                           update_refpbs[0],
-                           update_refpbs[1]
-                           ));
+        check_update_bound("phy_update_ack", update_wait);
         if (update_wait > update_wait_max) update_wait_max = update_wait;
         foreach (update_unforced[pc])
         if (update_unforced[pc] > update_unforced_max) update_unforced_max = update_unforced[pc];
@@ -426,28 +569,24 @@ module rsd_phy_model #(
       end else if (!update_acked) begin
         update_wait++;
         for (int pc = 0; pc < RSD_NUM_PC; pc++)
-        if (phy_row_valid[pc]) begin
-          if (phy_row_cmd[pc*RSD_ROW_CMD_W+:RSD_ROW_CMD_W] == RSD_CMD_REFAB) update_refabs[pc]++;
-          if (phy_row_cmd[pc*RSD_ROW_CMD_W+:RSD_ROW_CMD_W] == RSD_CMD_REFPB) begin
-            int bank = {
-              phy_row_sid[pc*RSD_SID_W+:RSD_SID_W],
-              phy_row_bg[pc*RSD_BG_W+:RSD_BG_W],
-              phy_row_ba[pc*RSD_BA_W+:RSD_BA_W]
-            };
-            update_refpbs[pc]++;
-            if (update_bank_refpbs[pc].exists(bank)) update_bank_refpbs[pc][bank]++;
-            else update_bank_refpbs[pc][bank] = 1;
-            if (refresh_debt(pc, bank) < DEBT_FORCED) update_unforced[pc]++;
-          end
+        if (phy_row_valid[pc] && phy_row_cmd[pc*RSD_ROW_CMD_W+:RSD_ROW_CMD_W] == RSD_CMD_REFPB) begin
+          int bank = {
+            phy_row_sid[pc*RSD_SID_W+:RSD_SID_W],
+            phy_row_bg[pc*RSD_BG_W+:RSD_BG_W],
+            phy_row_ba[pc*RSD_BA_W+:RSD_BA_W]
+          };
+          if (refresh_debt(pc, bank) < DEBT_FORCED) update_unforced[pc]++;
         end
-        if (update_wait == UPDATE_ACK_LIMIT + 1)
+        if (update_wait == UPDATE_ACK_LIMIT + 1 && update_bound_applies())
           rsd_tb_pkg::fail("phy", $sformatf(
-                           "no phy_update_ack within %0d clocks (REFab %0d/%0d, REFpb %0d/%0d)",
+                           "no phy_update_ack by clock %0d, %0d clocks after clock r = %0d, fixed bound %0d: %s",
+                           rsd_tb_pkg::cycle,
                            UPDATE_ACK_LIMIT,
-                           update_refabs[0],
-                           update_refabs[1],
-                           update_refpbs[0],
-                           update_refpbs[1]
+                           longint'(rsd_tb_pkg::cycle) - UPDATE_ACK_LIMIT,
+                           UPDATE_ACK_LIMIT,
+                           bound_terms_text(
+                               longint'($time) - longint'(UPDATE_ACK_LIMIT) * RSD_CLOCK_PS
+                           )
                            ));
       end else if (!phy_update_ack) begin
         rsd_tb_pkg::fail("phy", "phy_update_ack dropped while the request is held");
@@ -571,6 +710,7 @@ module rsd_phy_model #(
       if (any_command() && !phy_init_complete)
         rsd_tb_pkg::fail("phy", "command issued before phy_init_complete");
       update_checks();
+      log_refresh();
       take_commands();
       dev_end_clock(edge_time);
       take_write_data();

@@ -43,9 +43,6 @@ module rsd_case_runner #(
 
   // PHY UPDATE ACKNOWLEDGE BOUND
   localparam int ACK_BASE = 96;  // clocks with no refresh before the ack
-  localparam int ACK_REFAB = 140;  // tRFCab
-  localparam int ACK_REFPB = 8;  // a PRE and a REFpb
-  localparam int ACK_REFPB_REPEAT = 64;  // tRFCpb
   localparam int DEBT_FORCED = 6;  // refresh debt of a forced bank
 
   // Reset hash masks of PC, BG0, BG1, BA0 and BA1.
@@ -487,9 +484,11 @@ module rsd_case_runner #(
 
   // CONTROLLER UPDATE QUIESCE
   // A controller-initiated update waits for no bank to be forced before it starts, so ctrl_update_req must rise
-  // within the acknowledge bound of the specification, counted from the clock in which the update fell due and
-  // with the REFab and REFpb of each PC in between. The update falls due when the clocks counted from READY, or from the
-  // end of the last controller update, reach UPDATE_INTERVAL, and the count pauses while any update is up.
+  // within the acknowledge bound of the specification, counted from the clock in which the update fell due. The
+  // PHY model works the per-PC bound from the refresh it saw since then and checks it with the fixed figure. The
+  // update falls due when the clocks counted from READY, or from the end of the last controller update, reach
+  // UPDATE_INTERVAL, and the count pauses while any update is up, up to the clock after phy_update_ack drops.
+  // READY is taken as the first AXI ready, as the device model takes it.
   // An update that is due while a PHY update is open, from its request to the last clock of its ack, and
   // before ctrl_update_req rises waits for that PHY update, so the bound and its refresh count restart in
   // the clock after the ack drops. That covers a PHY request raised in the controller quiesce.
@@ -503,7 +502,6 @@ module rsd_case_runner #(
   longint ctrl_due = -1;
   int ctrl_refabs[NUM_PC];
   int ctrl_refpbs[NUM_PC];
-  int ctrl_bank_refpbs[NUM_PC][64];
   bit ctrl_request_q = 1'b0;
   bit axi_open_q = 1'b0;
   int quiesce_sres = 0;  // SRE between a controller update falling due and its request
@@ -545,20 +543,6 @@ module rsd_case_runner #(
     ctrl_forced_after = 1'b0;
     ctrl_refabs = '{default: 0};
     ctrl_refpbs = '{default: 0};
-    ctrl_bank_refpbs = '{default: '{default: 0}};
-  endfunction
-
-  function automatic int ctrl_bound();
-    int bound = ACK_BASE;
-    for (int pc = 0; pc < NUM_PC; pc++) begin
-      int repeats = 0;
-      int clocks;
-      for (int bank = 0; bank < 64; bank++)
-        if (ctrl_bank_refpbs[pc][bank] - 1 > repeats) repeats = ctrl_bank_refpbs[pc][bank] - 1;
-      clocks = ACK_BASE + ACK_REFAB * ctrl_refabs[pc] + ACK_REFPB * ctrl_refpbs[pc] + ACK_REFPB_REPEAT * repeats;
-      if (clocks > bound) bound = clocks;
-    end
-    return bound;
   endfunction
 
   always @(posedge tb_top.clk) begin
@@ -576,7 +560,7 @@ module rsd_case_runner #(
       ctrl_moved = 1'b0;
     end else begin
       bit any_update;
-      any_update = tb_top.phy_update_req || tb_top.phy_update_ack || tb_top.ctrl_update_req;
+      any_update = tb_top.phy_update_req || tb_top.phy_update_ack || ack_q || tb_top.ctrl_update_req;
       if (tb_top.axi_open && !axi_open_q) begin
         ctrl_counting = 1'b1;
         ctrl_count = 0;
@@ -599,10 +583,7 @@ module rsd_case_runner #(
         for (int pc = 0; pc < NUM_PC; pc++) begin
           if (tb_top.phy_row_valid[pc] && int'(tb_top.phy_row_cmd[pc*3+:3]) == CMD_SRE) quiesce_sres++;
           if (tb_top.phy_row_valid[pc] && int'(tb_top.phy_row_cmd[pc*3+:3]) == CMD_REFAB) ctrl_refabs[pc]++;
-          if (tb_top.phy_row_valid[pc] && int'(tb_top.phy_row_cmd[pc*3+:3]) == CMD_REFPB) begin
-            ctrl_refpbs[pc]++;
-            ctrl_bank_refpbs[pc][int'({tb_top.phy_row_sid[pc*2+:2], tb_top.phy_row_bg[pc*2+:2], tb_top.phy_row_ba[pc*2+:2]})]++;
-          end
+          if (tb_top.phy_row_valid[pc] && int'(tb_top.phy_row_cmd[pc*3+:3]) == CMD_REFPB) ctrl_refpbs[pc]++;
         end
       end
       if (bank_forced_now()) forced_seen = longint'(cycle);
@@ -632,12 +613,7 @@ module rsd_case_runner #(
             case_error($sformatf("ctrl_update_req %0d clocks after the update fell due with no bank forced, bound %0d%s",
                                  latency, ACK_BASE + START_CLOCKS, ctrl_forced_after ? ", a bank turned forced meanwhile" : ""));
         end
-        if (latency > ctrl_bound())
-          case_error($sformatf("ctrl_update_req %0d clocks after the update fell due, bound %0d (REFab %0d/%0d, REFpb %0d/%0d)",
-                               latency, ctrl_bound(), ctrl_refabs[0], ctrl_refabs[1], ctrl_refpbs[0], ctrl_refpbs[1]));
-        else
-          note("case", $sformatf("ctrl_update_req %0d clocks after the update fell due, bound %0d (REFab %0d/%0d, REFpb %0d/%0d)",
-                                 latency, ctrl_bound(), ctrl_refabs[0], ctrl_refabs[1], ctrl_refpbs[0], ctrl_refpbs[1]));
+        tb_top.u_phy.check_update_bound("ctrl_update_req", latency);
       end
       if (!tb_top.ctrl_update_req && ctrl_request_q) begin
         ctrl_count = 0;

@@ -96,7 +96,6 @@ module rsd_ctrl_tests #(
   localparam int DEFAULT_WAIT = 149;  // tRFCab plus WR to PRE in whole clocks
   localparam int DEFAULT_TMRD_WAIT = 6;
   localparam int DEBT_LIMIT = 8;
-  localparam int FORCED_DEBT = 6;
 
   // Row commands on the port
   localparam int CMD_ACT = 0;
@@ -328,12 +327,7 @@ module rsd_ctrl_tests #(
   bit update_acked = 0;
   bit update_after_ctrl = 0;  // the bound counts from the clock after ctrl_update_req drops
   longint unsigned update_start = 0;
-  int update_refabs[NUM_PC];
-  int update_forced[NUM_PC];  // banks at the forced level when the request rose, for the log
-  int update_refpbs[NUM_PC];
-  int update_bank_refpbs[NUM_PC][64];
   int update_latency[$];
-  int update_bound[$];
   bit prev_update_req = 0;
   longint unsigned commands_in_update = 0;
 
@@ -374,7 +368,6 @@ module rsd_ctrl_tests #(
       last_direction[pc] = -1;
     end
     update_latency.delete();
-    update_bound.delete();
     ctrl_rises.delete();
     commands_in_update = 0;
     commands_in_ctrl_update = 0;
@@ -385,20 +378,6 @@ module rsd_ctrl_tests #(
 
   initial clear_monitor();
 
-  function automatic int current_ack_bound();
-    int refresh = 0;
-    for (int pc = 0; pc < NUM_PC; pc++) begin
-      int repeats = 0;
-      int clocks;
-      for (int bank = 0; bank < 64; bank++)
-        if (update_bank_refpbs[pc][bank] - 1 > repeats) repeats = update_bank_refpbs[pc][bank] - 1;
-      // Each REFab can wait tRFCab for the one before it, the first for the table's last. Each REFpb can
-      // need a PRE first, and a repeated REFpb of one bank waits tRFCpb.
-      clocks = update_refabs[pc] * REFAB_CLOCKS + update_refpbs[pc] * REFPB_CLOCKS + repeats * TRFCPB_CLOCKS;
-      if (clocks > refresh) refresh = clocks;
-    end
-    return ACK_BOUND + refresh;
-  endfunction
 
   always @(posedge tb_top.clk) begin
     if (!tb_top.rst_n) begin
@@ -452,11 +431,6 @@ module rsd_ctrl_tests #(
           if (event_.cmd == CMD_ACT) fresh_row[pc][event_.bank] = 1;
           if (event_.cmd == CMD_REFPB) bank_refreshes[pc][event_.bank]++;
           if (event_.cmd == CMD_REFAB) for (int bank = 0; bank < 64; bank++) bank_refreshes[pc][bank]++;
-          if (event_.cmd == CMD_REFAB && update_open && !update_acked) update_refabs[pc]++;
-          if (event_.cmd == CMD_REFPB && update_open && !update_acked) begin
-            update_refpbs[pc]++;
-            update_bank_refpbs[pc][event_.bank]++;
-          end
           if (event_.cmd == CMD_SRE) sre_clocks[pc].push_back(cycle);
           if (event_.cmd == CMD_SRX) srx_clocks[pc].push_back(cycle);
 
@@ -499,33 +473,17 @@ module rsd_ctrl_tests #(
         update_acked = 0;
         update_after_ctrl = tb_top.ctrl_update_req || !tb_top.u_phy.QUIESCE_SERVES_PHY;
         update_start = cycle;
-        update_refabs = '{default: 0};
-        update_refpbs = '{default: 0};
-        update_bank_refpbs = '{default: '{default: 0}};
-        for (int pc = 0; pc < NUM_PC; pc++) begin
-          update_forced[pc] = 0;
-          for (int bank = 0; bank < NUM_BANKS; bank++)
-            if (tb_top.u_phy.refresh_debt(pc, bank) >= FORCED_DEBT) update_forced[pc]++;
-        end
       end
       // A request that meets ctrl_update_req set restarts its bound as the PHY model does
       if (update_open && !update_acked && tb_top.ctrl_update_req && update_after_ctrl) begin
         update_start = cycle + 1;
-        update_refabs = '{default: 0};
-        update_refpbs = '{default: 0};
-        update_bank_refpbs = '{default: '{default: 0}};
       end
+      // The PHY model checks each ack against the acknowledge bound
       if (update_open && !update_acked && tb_top.phy_update_ack) begin
         int latency;
         latency = int'(cycle - update_start);
         update_acked = 1;
         update_latency.push_back(latency);
-        update_bound.push_back(current_ack_bound());
-        if (latency > current_ack_bound())
-          fail("ctrl", $sformatf({"phy_update_ack %0d clocks after the request, bound %0d (%0d/%0d REFab and %0d/%0d ",
-                                  "REFpb first, %0d/%0d banks at the forced level at the request)"}, latency,
-                                 current_ack_bound(), update_refabs[0], update_refabs[1], update_refpbs[0],
-                                 update_refpbs[1], update_forced[0], update_forced[1]));
       end
       if (update_open && !update_acked && cycle - update_start == PHY_ACK_WATCHDOG + 1)
         fail("ctrl", $sformatf("no phy_update_ack within %0d clocks", PHY_ACK_WATCHDOG));
@@ -1349,7 +1307,7 @@ module rsd_ctrl_tests #(
     report_updates("update_phy_4x");
     report_debt("update_phy_4x");
     foreach (update_latency[i])
-      $display("MEASURE update_phy_4x ack %0d latency %0d bound %0d", i, update_latency[i], update_bound[i]);
+      $display("MEASURE update_phy_4x ack %0d latency %0d", i, update_latency[i]);
     expect_errors_clear(rsd_regs_error_debt_limit() | rsd_regs_error_update_long() | rsd_regs_error_age_cap(),
                         "after back-to-back updates at 4x");
 

@@ -176,9 +176,11 @@ module tb_phymodel;
            "%0d errors", rsd_tb_pkg::error_count - errors_before));
   endfunction
 
-  // One REFpb to each of the 48 banks of PC1, four clocks apart, and then a second round
+  // One REFpb to each of the 48 banks of PC1, four clocks apart, and then a second round, each bank at the
+  // forced level
   task automatic refresh_every_bank_twice();
     for (int round = 0; round < 2; round++) begin
+      u_phy.g_pc[1].u_dev.device.restart_debt();
       for (int bank = 0; bank < 48; bank++) begin
         row(1, RSD_CMD_REFPB, bank / 16, (bank / 4) % 4, bank % 4);
         next_clock(4);
@@ -419,7 +421,77 @@ module tb_phymodel;
     expect_errors_end("update ack after one REFab past 96 clocks plus tRFCab");
     next_clock(RSD_TRFCAB_PS / RSD_CLOCK_PS + 1);
 
-    // REFpb terms of the ack bound
+    // A REFab issued before the request adds the rest of its tRFCab (W) to the bound.
+    errors_before = rsd_tb_pkg::error_count;
+    row(1, RSD_CMD_REFAB, 0, 0, 0);
+    next_clock(20);
+    fork
+      u_phy.phy_update(10);
+      begin
+        while (!phy_update_req) @(posedge clk);
+        next_clock(RSD_UPDATE_ACK_MAX + RSD_TRFCAB_PS / RSD_CLOCK_PS - 30);
+        phy_update_ack <= 1;
+        while (phy_update_req) @(posedge clk);
+        phy_update_ack <= 0;
+      end
+    join
+    expect_clean("update ack within 96 clocks plus the tRFCab left of a REFab before it", errors_before);
+
+    next_clock(RSD_TRFCAB_PS / RSD_CLOCK_PS + 1);
+    row(1, RSD_CMD_REFAB, 0, 0, 0);
+    next_clock(20);
+    expect_errors_begin();
+    fork
+      u_phy.phy_update(10);
+      begin
+        while (!phy_update_req) @(posedge clk);
+        next_clock(RSD_UPDATE_ACK_MAX + RSD_TRFCAB_PS / RSD_CLOCK_PS - 10);
+        phy_update_ack <= 1;
+        while (phy_update_req) @(posedge clk);
+        phy_update_ack <= 0;
+      end
+    join
+    expect_errors_end("update ack past 96 clocks plus the tRFCab left of a REFab before it");
+    next_clock(RSD_TRFCAB_PS / RSD_CLOCK_PS + 1);
+
+    // A REFpb below the forced level adds nothing.
+    expect_errors_begin();
+    fork
+      u_phy.phy_update(10);
+      begin
+        while (!phy_update_req) @(posedge clk);
+        row(1, RSD_CMD_REFPB, 0, 0, 1);
+        next_clock(4);
+        row(1, RSD_CMD_REFPB, 0, 0, 2);
+        next_clock(RSD_UPDATE_ACK_MAX + 2);
+        phy_update_ack <= 1;
+        while (phy_update_req) @(posedge clk);
+        phy_update_ack <= 0;
+      end
+    join
+    expect_errors_end("update ack after two unforced REFpb past 96 clocks");
+    next_clock(RSD_TRFCPB_PS / RSD_CLOCK_PS + 1);
+
+    // With tRFCab programmed longer than in the default set the bound does not apply.
+    u_phy.g_pc[0].u_dev.device.set_timing(rsd_dev_pkg::T_RFCAB, 400);
+    u_phy.g_pc[1].u_dev.device.set_timing(rsd_dev_pkg::T_RFCAB, 400);
+    errors_before = rsd_tb_pkg::error_count;
+    fork
+      u_phy.phy_update(10);
+      begin
+        while (!phy_update_req) @(posedge clk);
+        next_clock(RSD_UPDATE_ACK_MAX + 50);
+        phy_update_ack <= 1;
+        while (phy_update_req) @(posedge clk);
+        phy_update_ack <= 0;
+      end
+    join
+    expect_clean("update ack not held to the bound with a longer tRFCab", errors_before);
+    u_phy.g_pc[0].u_dev.device.set_timing(rsd_dev_pkg::T_RFCAB, RSD_TRFCAB_SL);
+    u_phy.g_pc[1].u_dev.device.set_timing(rsd_dev_pkg::T_RFCAB, RSD_TRFCAB_SL);
+
+    // REFpb terms of the ack bound, charged for banks at the forced level
+    u_phy.g_pc[1].u_dev.device.restart_debt();
     errors_before = rsd_tb_pkg::error_count;
     fork
       u_phy.phy_update(10);
@@ -437,6 +509,7 @@ module tb_phymodel;
     expect_clean("update ack after two REFpb within 96 clocks plus 8 per REFpb", errors_before);
 
     next_clock(RSD_TRFCPB_PS / RSD_CLOCK_PS + 1);
+    u_phy.g_pc[1].u_dev.device.restart_debt();
     expect_errors_begin();
     fork
       u_phy.phy_update(10);
@@ -454,6 +527,7 @@ module tb_phymodel;
     expect_errors_end("update ack after two REFpb past 96 clocks plus 8 per REFpb");
 
     next_clock(RSD_TRFCPB_PS / RSD_CLOCK_PS + 1);
+    u_phy.g_pc[1].u_dev.device.restart_debt();
     errors_before = rsd_tb_pkg::error_count;
     fork
       u_phy.phy_update(10);
@@ -461,6 +535,7 @@ module tb_phymodel;
         while (!phy_update_req) @(posedge clk);
         row(1, RSD_CMD_REFPB, 0, 0, 3);
         next_clock(RSD_TRFCPB_PS / RSD_CLOCK_PS + 1);
+        u_phy.g_pc[1].u_dev.device.restart_debt();
         row(1, RSD_CMD_REFPB, 0, 0, 3);
         next_clock(RSD_UPDATE_ACK_MAX + 2 * 8 - 10);
         phy_update_ack <= 1;
