@@ -38,7 +38,7 @@ module rsd_phy_model #(
   localparam integer NUM_COL_PORTS = RSD_NUM_PC * RSD_NUM_SLOTS;  // index PC*2+SLOT
   localparam integer UPDATE_HOLD_MAX = RSD_UPDATE_HOLD_MAX_PS / RSD_CLOCK_PS;  // clocks
   localparam integer REFAB_CLOCKS = RSD_TRFCAB_PS / RSD_CLOCK_PS;
-  localparam integer REFPB_CLOCKS = 8;  // a PRE and a REFpb, four clocks each
+  localparam integer REFPB_CLOCKS = 10;  // a PRE and a REFpb, five clocks each
   localparam integer REFPB_REPEAT_CLOCKS = RSD_TRFCPB_PS / RSD_CLOCK_PS;
   localparam longint REFRESH_LOG_PS = 64'd8192 * RSD_CLOCK_PS;  // longer than any bound and tRFCab
   // Worst case of the acknowledge bound table for the bank count, whatever refresh runs before the ack
@@ -365,19 +365,20 @@ module rsd_phy_model #(
 
   // UPDATE HANDSHAKES
   // The acknowledge bound of the specification holds with the default timing set, and with any set in which
-  // tRAS, tRP, WR to PRE, tRFCpb and tRFCab are no longer and tREFI is no shorter. The device models hold
+  // tRAS, tRP, WR to PRE, tRFCpb, tRFCab and tRREFD are no longer and tREFI is no shorter. The device models hold
   // the limits that the test programmed.
   function automatic longint device_limit_ps(int pc, int index);
     return (pc == 0) ? g_pc[0].u_dev.device.limit_ps[index] : g_pc[1].u_dev.device.limit_ps[index];
   endfunction
 
   function automatic bit update_bound_applies();
-    int no_longer[5] = '{
+    int no_longer[6] = '{
         rsd_dev_pkg::T_RAS,
         rsd_dev_pkg::T_RP,
         rsd_dev_pkg::T_WR2PRE,
         rsd_dev_pkg::T_RFCPB,
-        rsd_dev_pkg::T_RFCAB
+        rsd_dev_pkg::T_RFCAB,
+        rsd_dev_pkg::T_RREFD
     };
     for (int pc = 0; pc < RSD_NUM_PC; pc++) begin
       foreach (no_longer[n])

@@ -500,13 +500,13 @@ module tb_phymodel;
         row(1, RSD_CMD_REFPB, 0, 0, 1);
         next_clock(4);
         row(1, RSD_CMD_REFPB, 0, 0, 2);
-        next_clock(RSD_UPDATE_ACK_MAX + 2 * 8 - 10);
+        next_clock(RSD_UPDATE_ACK_MAX + 2 * 10 - 10);
         phy_update_ack <= 1;
         while (phy_update_req) @(posedge clk);
         phy_update_ack <= 0;
       end
     join
-    expect_clean("update ack after two REFpb within 96 clocks plus 8 per REFpb", errors_before);
+    expect_clean("update ack after two REFpb within 96 clocks plus 10 per REFpb", errors_before);
 
     next_clock(RSD_TRFCPB_PS / RSD_CLOCK_PS + 1);
     u_phy.g_pc[1].u_dev.device.restart_debt();
@@ -518,13 +518,13 @@ module tb_phymodel;
         row(1, RSD_CMD_REFPB, 0, 0, 1);
         next_clock(4);
         row(1, RSD_CMD_REFPB, 0, 0, 2);
-        next_clock(RSD_UPDATE_ACK_MAX + 2 * 8 + 6);
+        next_clock(RSD_UPDATE_ACK_MAX + 2 * 10 + 6);
         phy_update_ack <= 1;
         while (phy_update_req) @(posedge clk);
         phy_update_ack <= 0;
       end
     join
-    expect_errors_end("update ack after two REFpb past 96 clocks plus 8 per REFpb");
+    expect_errors_end("update ack after two REFpb past 96 clocks plus 10 per REFpb");
 
     next_clock(RSD_TRFCPB_PS / RSD_CLOCK_PS + 1);
     u_phy.g_pc[1].u_dev.device.restart_debt();
@@ -537,7 +537,7 @@ module tb_phymodel;
         next_clock(RSD_TRFCPB_PS / RSD_CLOCK_PS + 1);
         u_phy.g_pc[1].u_dev.device.restart_debt();
         row(1, RSD_CMD_REFPB, 0, 0, 3);
-        next_clock(RSD_UPDATE_ACK_MAX + 2 * 8 - 10);
+        next_clock(RSD_UPDATE_ACK_MAX + 2 * 10 - 10);
         phy_update_ack <= 1;
         while (phy_update_req) @(posedge clk);
         phy_update_ack <= 0;
@@ -546,7 +546,7 @@ module tb_phymodel;
     expect_clean("update ack after two REFpb of one bank within the bound with tRFCpb", errors_before);
     next_clock(RSD_TRFCPB_PS / RSD_CLOCK_PS + 1);
 
-    // Two REFpb to every bank give a count bound of 928 clocks, above the 800 of the table for 48
+    // Two REFpb to every bank give a count bound of 1,120 clocks, above the 800 of the table for 48
     // banks, so an ack between the two fails on the fixed bound alone.
     errors_before = rsd_tb_pkg::error_count;
     fork
