@@ -959,7 +959,7 @@ module rsd_ctrl_tests #(
     list.push_back('{rsd_regs_temp(), 32'hf_ffff, 32'h2_5f55, "TEMP"});
     list.push_back('{rsd_regs_sr_idle(), 32'hffff, 32'h0, "SR_IDLE"});
     list.push_back('{rsd_regs_watermark(), 32'h3f3f, watermark_reset(), "WATERMARK"});
-    list.push_back('{rsd_regs_age_cap(), 32'h3fff, 32'd4096, "AGE_CAP"});
+    list.push_back('{rsd_regs_age_cap(), 32'h3fff, 32'd10240, "AGE_CAP"});
     list.push_back('{rsd_regs_rmw_reserve(), 32'h3f, 32'd2, "RMW_RESERVE"});
     list.push_back('{rsd_regs_update_interval(), 32'hff_ffff, 32'h0, "UPDATE_INTERVAL"});
     list.push_back('{rsd_regs_idle_close(), 32'h1ff, 32'd64, "IDLE_CLOSE"});
@@ -1173,7 +1173,7 @@ module rsd_ctrl_tests #(
     reg_write(rsd_regs_age_cap(), 32'd16);
     random_traffic(200, 2, 50);
     wait_idle();
-    reg_write(rsd_regs_age_cap(), 32'd4096);
+    reg_write(rsd_regs_age_cap(), 32'd10240);
     begin
       logic [31:0] sticky = rsd_regs_error_decode() | rsd_regs_error_update_long() | rsd_regs_error_age_cap() |
           rsd_regs_error_age_bound();

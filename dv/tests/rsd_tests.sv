@@ -665,7 +665,7 @@ module rsd_tests #(
   localparam int ERROR_AGE_CAP = 2;
   localparam int ERROR_UPDATE_LONG = 3;
   localparam int COUNTER_RMWS = 9;
-  localparam int AGE_CAP_CLOCKS = 4096;  // AGE_CAP reset value
+  localparam int AGE_CAP_CLOCKS = 10240;  // AGE_CAP reset value
   localparam int TXS_CLOCKS = 144;  // 360 ns
   localparam int CMD_SRE = 6;
   localparam int CMD_SRX = 7;
