@@ -337,9 +337,8 @@ Each was fixed in the RTL and the specification and has its own test.
        per chunk and the fallback once, and a write waited 4,282 counted clocks at the default registers.
      - high
      - Closed page sets auto-precharge on the last column of an entry unless another queued entry hits the
-       row, value 3 acts as closed, and S charges the larger of a forced REFpb and the fallback at every
-       tick. At depth 32 the default registers then give no bound (S 4,929 against AGE_CAP 4,096), which
-       the README lists.
+       row, value 3 acts as closed, and S charges the larger of a forced burst and the fallback at every
+       tick (see D21 and D24 for the bound at the reset registers).
      - closed_blocked and policy3_random of the rsd_sched unit bench, service of the control unit bench,
        case_age_closed_hot (top level, both sizes), case_age_urgent_raised_cap
    * - D15
@@ -347,9 +346,9 @@ Each was fixed in the RTL and the specification and has its own test.
        and forced REFpbs went ahead of urgent row commands. With tRREFD of 194 slots a read waited 22,874
        counted clocks against a cap of 16,383.
      - high
-     - A forced PRE or REFpb of another bank waits while the oldest urgent entry needs an ACT to a closed
-       bank, outside a channel stop, and S takes Q = max(P, h(tRREFD) + 3) for a closed bank to its ACT in
-       every row cycle.
+     - S takes Q = max(P, h(tRREFD) + 3) for a closed bank to its ACT in every row cycle, because unforced
+       refresh waits only once the urgent need is seen, and the forced burst T charges tRREFD between the
+       REFpbs of a tick (D21). With tRREFD of 194 slots the registers give no bound.
      - service sets F to J of the control unit bench, case_age_refresh_spacing and
        case_age_refresh_spacing_open (top level)
    * - D16
@@ -391,3 +390,45 @@ Each was fixed in the RTL and the specification and has its own test.
      - The assembled block is timed in one run at full size (make synth). The unit
        runs keep their budgets and bound only the paths inside each unit.
      - make synth (see the README for the commit it ran on)
+   * - D21
+     - The refresh hold for the oldest urgent ACT held every forced PRE and REFpb of other banks while the
+       bank of that entry was still inside its own tRFCpb, so the forced REFpbs of a tick went out one
+       tRFCpb apart. A bank could wait 308 clocks after a tick against the 196 that S charged, and a
+       controller update started 963 clocks after it fell due at 48 banks.
+     - high
+     - The hold is gone, and a legal forced refresh request takes the row slot at once. The fallback starts
+       when more than 8 banks are forced, and S charges a forced burst of up to 8 banks (the term T) or the
+       fallback at every tick.
+     - forced_burst of the rsd_sched unit bench, fallback of the rsd_ref unit bench, case_age_forced_chain,
+       case_age_forced_chain_rfcab, case_update_ctrl_urgent (top level, both sizes)
+   * - D22
+     - The derivation of the PHY update ack bound had no term for a REFab issued just before the request,
+       whose tRFCab the forced REFpbs must wait for, and it took refresh commands 4 clocks apart where the
+       refresh unit issues them 5 apart.
+     - medium
+     - The per-PC bound has the term W for the rest of such a REFab's tRFCab and charges 10 clocks per
+       forced REFpb. The worst case is 516 clocks at every size, within the fixed figures.
+     - The PHY model checks the per-PC bound on every ack and, in the cases that ask for it, on the rise of
+       ctrl_update_req. phymodel unit bench, case_update_after_fallback (top level)
+   * - D23
+     - An urgent ACT late in a read/write window was precharged by the other direction's urgent entry in the
+       next window before its column. With tRCD above about 60 slots the two directions took turns opening
+       and closing one bank and no column went out.
+     - high
+     - The window extends, for at most E = h(tRCD + 3 c) + 4 clocks, while a row opened by an urgent ACT of the
+       mode still has a column of that entry to serve. S counts M + E for each window of the other direction.
+     - rcd_livelock, rcd_sweep and late_act of the rsd_sched unit bench, case_age_window_long_trcd and
+       case_age_window_served (top level, both sizes)
+   * - D24
+     - With every register at reset the age cap of 4,096 clocks was below S at depth 32, so the reset
+       registers gave no age bound and set AGE_BOUND.
+     - medium
+     - The reset AGE_CAP is 10,240 clocks, above S at every supported size (6,991 at depth 32).
+     - service test of the control unit bench, case_age_reset_bound (top level)
+   * - D25
+     - The mode rules did not say that the reads of a bank that refresh holds cannot issue, so a switch to
+       write mode at a tick that forces every read bank looked like a breach of the rules.
+     - low
+     - The specification states it as part of "a column may issue". The case that showed it keeps its read
+       banks below the forced level.
+     - case_age_urgent_reset_cap (top level)

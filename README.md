@@ -251,38 +251,18 @@ Tests marked known in the test lists run in every CI run, and their failure does
   and six other short lines, although rst_n is low and the property is disabled in reset. The top-level models
   of make test are built without these options, so no listed test runs this way. The cause, whether
   the sampled value of rst_n at the first edge or the checker itself, is not found.
-- At depth 32 the default registers give no age bound, against the target of S at most 4,096 clocks there.
-  S is 4,929 clocks at depth 32 and 1,825 at depth 8 with the default set, because the all-bank fallback can
-  follow every 4x tick under load and S charges it at every tick. At depth 32 ERROR.AGE_BOUND is therefore set
-  from INIT_START at the reset values (and irq with the reset ERROR_ENABLE), the urgency threshold is half the
-  cap, and the age checker checks no wait of a 48-bank, depth-32 line that keeps the reset AGE_CAP.
-  case_age_urgent_raised_cap checks every wait at that size with AGE_CAP 4,992. An S under 4,096 at depth 32
-  needs a refresh scheme in which the fallback cannot follow every tick under urgent load. A setting without
-  a bound sets ERROR.AGE_BOUND, which includes every timing set in which one chunk needs more than 30 clocks
-  of a read/write window (both programmed sets of the registers test, so registers checks no wait after its
-  first traffic phase) and an UPDATE_INTERVAL between 1 and S - 1.
-- S is not shown to hold at 48 banks, where it may be short. At a tick up to half the banks can turn forced
-  without the fallback, and the refresh unit pays them one request at a time, lowest bank index first, while
-  the entries of every forced bank are held. The bank of the oldest waiting entry can therefore wait for up to
-  23 other banks' PRE and REFpb (at least 308 clocks a tick at 48 banks, against the 196 that S charges). At
-  16 banks the same sum is 180 clocks and fits. Found by reasoning, not yet shown by a test.
-- The refresh hold for the oldest urgent ACT looks only at entries the refresh unit does not hold. When the
-  bank of an older urgent entry is forced, its entries are hidden, and the ACT of a younger urgent entry on
-  another bank can then hold the forced PRE and REFpb of that bank, up to max(Q, L) + 3 clocks each. Neither S
-  nor the margin of the debt bound counts this delay. Found by reasoning, not yet shown by a test.
-- The refresh hold for the oldest urgent ACT also applies while a controller update waits for no bank to be
-  forced, and the rise bound of ctrl_update_req does not count it. With every entry urgent (a threshold of
-  zero, as an earlier form of the no-bound rule gave at depth 32) case_ctrl_hold at 48 banks and depth 32 saw
-  ctrl_update_req 538 clocks after the due clock against a bound of 396. With the threshold at half the cap it
-  passes, but entries that turn urgent under load can still lengthen the start in the same way.
 - While a refresh debt is out of range (tREFI too short for refresh), forced refresh yields and no age bound
   applies, but ERROR.AGE_BOUND does not list that case by name. It is set there because no tick count closes
   the sum that gives S, which holds for the tREFI values tested (34 and 100 to 180 slots) and is not shown for
   every such setting. The device model checks debts against -8 to +8 and models neither the +15 ceiling nor
   the yield, so case_debt_past_limit turns its debt check off.
-- Three steps of S are argued in doc/interface.rst and not proven or tested on their own: the three clocks of
-  pipeline lag in Q, the claim that the refresh hold keeps the debt bound (the "Debt bound" section was not
-  derived again for the hold), and the chunk count. A write that merges into an entry after an earlier entry's
+- Both programmed timing sets of the registers test give no age bound, because one chunk needs more than 30
+  clocks of a read/write window there, so the age checker checks no wait of that test after its first traffic
+  phase.
+- Four steps of S are argued in doc/interface.rst and not proven or tested on their own: the three clocks of
+  pipeline lag in Q, the chunk count, the claim that a window with an extension completes two chunks of its
+  direction, and the pace of a forced burst (T), which was worked from the refresh unit's pipeline and a small
+  model of it, not proven. A write that merges into an entry after an earlier entry's
   auto-precharge closed its row can cost one more row opening than S counts, and under the closed policy a read
   whose last columns wait for a forwarding copy keeps its row open without auto-precharge.
 - During a self-refresh entry step 1 pays by REFab while more than 40 banks owe refresh. The 40 is fixed at
@@ -290,8 +270,9 @@ Tests marked known in the test lists run in every CI run, and their failure does
   specification does not say so.
 - The fixed PHY update ack figures (516, 608 and 800 clocks at 16, 32 and 48 banks) come from the two worst
   cases of the derivation, every forced bank paid by REFpb or every bank by REFab, and hold at the default
-  timing set or with tRAS, tRP, WR to PRE, tRFCpb and tRFCab no longer and tREFI no shorter. A window in which
-  forced REFpbs are followed by a fallback REFab before the ack is not derived on its own. The tRFCpb term
+  timing set or with tRAS, tRP, WR to PRE, tRFCpb, tRFCab and tRREFD no longer and tREFI no shorter. A window
+  in which forced REFpbs are followed by a fallback REFab before the ack, and a wait that holds more than one
+  tick, are not derived on their own. The tRFCpb term
   assumes the refresh chains of different banks run side by side, which is argued in doc/interface.rst and
   not proven. A self-refresh entry can fall due during an update quiesce. The PHY model fails an SRE in any
   clock with phy_update_req set, and case_sr_update_race, which makes entries fall due by idle timeout and
