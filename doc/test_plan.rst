@@ -34,22 +34,26 @@ Age cap                         random, update_phy, update_ctrl, refresh_forced_
                                 case_identical_data, case_same_group_below, case_age_group_partners,
                                 case_age_urgent_hits, case_age_closed_hot, case_age_refresh_spacing,
                                 case_age_refresh_spacing_open, case_age_urgent_reset_cap,
-                                case_age_urgent_raised_cap and the age checker
+                                case_age_urgent_raised_cap, case_age_reset_bound, case_age_forced_chain,
+                                case_age_forced_chain_rfcab, case_age_window_served,
+                                case_age_window_long_trcd and the age checker
 Read/write mode and watermarks  case_mode_no_urgency, case_mode_watermark_full_reads,
-                                case_mode_write_drain, case_mode_row_order
+                                case_mode_write_drain, case_mode_row_order, case_age_window_served,
+                                case_age_window_long_trcd
 Forwarding and merging          raw_order, o2, o3, case_model_o2, case_model_two_copies, case_model_o3
 Read-merge-write                partial, case_model_o1, case_model_rmw_order, case_rmw_reserve_chain,
                                 case_partial_vs_read, case_rmw_reserve_full
 Stale scheduler candidates      case_model_stale
 Refresh and temperature rate    refresh_hot, refresh_step, refresh_forced_hit, case_refresh_hit_stream,
                                 case_refresh_forced_pre, case_refresh_open_banks, case_debt_past_limit,
-                                case_temp_low_threshold
+                                case_temp_low_threshold, case_age_forced_chain, case_age_forced_chain_rfcab
 Self-refresh                    self_refresh, sr_rules, sr_race, reset_sr, case_sr_entry_sweep,
                                 case_sr_update_race, case_sr_exit_interval
 Initialization table            init_default, init_table, init_skew
 PHY and controller updates      update_phy, update_ctrl, case_update_back_to_back, age_random,
                                 case_sr_update_race, case_ctrl_update_forced, case_ctrl_hold,
-                                case_phy_in_ctrl, case_due_in_phy, case_update_unforced
+                                case_phy_in_ctrl, case_due_in_phy, case_update_unforced,
+                                case_update_ctrl_urgent, case_update_after_fallback
 Registers and counters          registers, counters, case_tras_short
 Reset                           reset_mid, first_cycle, reset_first, reset_full, reset_sr, reset_states,
                                 case_reset_full, case_reset_mid_states
@@ -129,12 +133,12 @@ SR_REQ, at every clock from before a PHY or controller update request to well in
 case_ctrl_update_forced makes a controller update fall due one clock after READY, when every bank starts at the
 forced level, and then, while read streams hold half the banks of each PC open at the 4x rate, alternately a
 few clocks after a refresh tick, when those banks are forced, and up to 16 clocks before one, so that the tick
-forces them during the quiesce. Both check, besides the PHY and device models, that ctrl_update_req rises
-within the acknowledge bound of the specification counted from the clock in which the update fell due, with
-the REFab and REFpb issued in between. For an update that falls due after 8 clocks with no bank forced in the
-device models, case_ctrl_update_forced also checks that ctrl_update_req rises within 98 clocks (the 96 of the
-quiesce, the start clock and one clock for the runner's count of the due clock), and it requires at least one
-such update in which a bank turned forced before the request.
+forces them during the quiesce. Both turn on the runner's ``ctrl_update_check``, which holds every rise of
+ctrl_update_req to the acknowledge bound counted from the clock in which the update fell due (see the PHY model
+below). For an update that falls due after 8 clocks with no bank forced in the device models,
+case_ctrl_update_forced also checks that ctrl_update_req rises within 98 clocks (the 96 of the quiesce, the
+start clock and one clock for the runner's count of the due clock), and it requires at least one such update
+in which a bank turned forced before the request.
 
 Update overlaps. The PHY model raises ctrl_update_ack in a set clock of the request, and it fails a test that
 sets that clock past the first 400 unless the test asks for a long hold. case_ctrl_hold acks four controller
@@ -158,9 +162,9 @@ covers a controller update that a PHY request takes over in its quiesce. The cas
 updates that waited for a PHY update.
 
 case_same_group_below programs tRRDS and WR to RD of the other group far above their same-group partners and
-reads ERROR.AGE_BOUND at caps on either side of S at both sizes, with S worked by hand in the case file and by
-the age checker, and then runs reads and writes to one bank, each chunk to its own row, at the 4x rate under a
-cap that gives a bound.
+reads ERROR.AGE_BOUND at AGE_CAP of S - 1 and S, with S from the age checker's model, and then runs reads and
+writes to one bank, each chunk to its own row, at the 4x rate under a cap of 9,000 clocks, which gives a bound
+at both sizes.
 
 Refresh settings. case_sr_exit_interval clears SR_REQ so that the SRX comes 67 to 187 clocks before the end of
 the 1x interval in which the entry began, on an idle block. The device model restarts its interval at the SRX,
@@ -176,9 +180,24 @@ case_rmw_reserve_full writes RMW_RESERVE at QUEUE_DEPTH and, after a reset, at 6
 eight one-beat reads of 128 bytes and eight 4-byte writes. Every read must be answered with the model's data
 within 5,000 clocks.
 
-The PHY model checks each PHY update ack against the bound of the REFab and REFpb counts and also against the
-larger entry of the bank count's row in the specification's table of worst cases, whatever refresh ran before
-the ack. case_update_unforced raises a train of eighteen PHY updates at 96 C while read streams keep half the
+The PHY model checks every phy_update_ack, and every rise of ctrl_update_req that ``ctrl_update_check`` hands
+it with the due clock, against the per-PC bound of the specification and against the fixed figure of the bank
+count. It logs each REFpb and REFab with the debt of its bank and works A, B, K and W of each PC from that log,
+so a REFpb below the forced level adds nothing and a REFab issued before clock r adds the rest of its
+programmed tRFCab. Where a test programs any of tRAS, tRP, WR to PRE, tRFCpb, tRFCab and tRREFD longer, or
+tREFI shorter, than the default set, the bound does not apply, and the model notes the latency without a
+check.
+
+case_update_ctrl_urgent (both sizes) draws AGE_CAP from 0 to 64, so every entry turns urgent at once and no
+age bound applies, and runs random reads and writes of 128 bytes on 8 to 40 rows while the sensor moves between
+80 and 112 C. UPDATE_INTERVAL (300 to 2,500 clocks) and the clock of the PHY's ack (1 to 100 clocks after the
+request) are drawn again every 3,000 clocks, and every rise of ctrl_update_req is checked as above.
+case_update_after_fallback (48 banks, depth 32) runs the same traffic on 32 to 40 rows at 104 C, so that
+refresh falls behind the urgent row commands until the fallback pays by PREA and REFab and some banks stay
+forced after it. Every other PHY request rises 1 to 42 clocks after a REFab of a drawn PC, which gives the ack
+bound a W above zero.
+
+case_update_unforced raises a train of eighteen PHY updates at 96 C while read streams keep half the
 banks of each PC open under the open policy and the other half idle, so that requests meet forced banks and
 banks that owe refresh below the forced level, which can take unforced REFpbs in the quiesce. The case requires
 a request that met a forced bank and at least six such owed banks in one PC.
@@ -194,22 +213,25 @@ controller update falling due and its request, and how many SRXs between a PHY u
 without a limit, because the specification states neither. It also prints how many SREs went out within 4
 clocks after a PHY update ack dropped, which shows that case_sr_update_race held entries across updates.
 
+The age cases take their random values from the case runner's own generator, seeded from the line's seed, so
+each line replays exactly. ``draw`` gives a symbol a value between two bounds, and ``service`` gives S as the
+age checker works it from the registers written so far.
+
 case_age_group_partners programs tRRDL (2 slots) below tRRDS (80) and WR to RD of the same group (4) below that
-of the other group (80), so that the registers take the other-group values, and sets AGE_CAP to
-1,000 + 320 D clocks. That is above the service time worked from the other-group values (3,377 clocks at depth 8
-and 11,137 at depth 32) and from the same-group values (1,825 and 4,929 clocks), so AGE_BOUND stays clear. Row
-misses to two banks per PC, two reads to a write, half of the reads to rows written eight rounds before, keep
-both queues full while the age checker measures every wait against the cap. The case adds the ``timing``
-operation, which writes a timing register and hands its slot count to the device models.
+of the other group (80), so that the registers take the other-group values, and sets AGE_CAP 64 clocks above
+the S that ``service`` gives. At depth 8 that S is 4,176 clocks, against 2,580 from the same-group values, and
+AGE_BOUND stays clear. At depth 32 no count of up to 32 ticks closes the sum with the other-group values, so
+``service`` gives no S, the case writes a cap of 63 clocks and the registers give no bound. Row misses to two
+banks per PC, two reads to a write, half of the reads to rows written eight rounds before, keep both queues
+full while the age checker measures every wait against the cap. The case adds the ``timing`` operation, which
+writes a timing register and hands its slot count to the device models.
 
-At the reset registers S is 4,929 clocks at depth 32, above the reset AGE_CAP of 4,096, so a run at 48 banks
-and depth 32 that keeps the reset cap gives no bound, and the age checker checks none of its waits. The two
-age_urgent cases run reads and whole writes of both directions on a few banks behind read streams, with every
-bank starting at the forced level:
+The two age_urgent cases run reads and whole writes of both directions on a few banks behind read streams, with
+every bank starting at the forced level:
 
-- case_age_urgent_raised_cap (48 banks, depth 32) sets AGE_CAP to 4,992, S rounded up to a multiple of 64,
-  before INIT_START, so entries turn urgent after 63 clocks and every wait is checked against the cap. It runs
-  at the 4x rate behind a row-hit stream.
+- case_age_urgent_raised_cap (48 banks, depth 32) sets AGE_CAP 63 clocks above S before INIT_START, so entries
+  turn urgent after 63 clocks and every wait is checked against the cap. It runs at the 4x rate behind a
+  row-hit stream.
 - case_age_urgent_reset_cap (16 banks, depth 8) keeps the reset cap and programs tREFI to 8,191 slots, where S
   is 1,415 clocks and entries turn urgent after 8,825. Row-miss streams on two banks keep a read of PC0 live
   in every clock, and one whole write at a time goes to a bank of its own, so W stays below the high watermark
@@ -221,14 +243,44 @@ bank starting at the forced level:
 
 Each requires at least one checked wait above the urgency threshold (``expect_age_wait``), a count of waits
 checked against the cap (``expect_age_checked``) and the refreshes of the hot bank that its ticks call for,
-and then reads ERROR.AGE_BOUND at AGE_CAP of S - 1, S and the reset value, which the age checker compares with
-its own S as well.
+and then reads ERROR.AGE_BOUND at AGE_CAP of S - 1 and S and at the cap it ran with, which the age checker
+compares with its own S as well. case_age_urgent_raised_cap also reads it at caps of 4,096 and 8,192 clocks,
+below and above S.
 
-Four cases hold the age cap to settings at which the registers give a bound. Their traffic is drawn from
-the case runner's own generator, seeded from the line's seed, so each line replays exactly. The runner's
-``service`` operation takes S as the age checker works it from the registers written so far, ``draw`` gives
-a symbol a value between two bounds, and ``hot_blocks`` and ``hot_request`` draw bursts of 1 to 16 beats
-that start in a set of hot 128-byte blocks, with a given share of reads, partial writes and narrow sizes.
+case_age_reset_bound (48 banks, depth 32) keeps every register at its reset value and turns on ``irq_check``
+before INIT_START, which fails the case in the first clock in which irq is set. ERROR.AGE_BOUND must read
+clear after INIT_START and at the end. Random reads and writes of 1 to 16 beats from 32 IDs on 96 blocks over
+every stack run beside a read stream that hits one row of PC0 bank 0, while a read and a whole write to two
+other rows of that bank wait behind the stream until they turn urgent. The case requires at least one checked
+wait of AGE_CAP - S or more.
+
+case_age_forced_chain (16 banks, depth 8) and case_age_forced_chain_rfcab (48 banks, depth 32) make the
+forced burst of a tick land on a bank whose entries are all urgent. Under the open policy with IDLE_CLOSE 511
+and the sensor between 96 and 110 C, 32-byte reads to one row of each of banks 8 to 15 of PC0 keep those banks
+open for 16 ticks, so they come to the forced level together while the other banks idle. AGE_CAP is then set
+0 to 20 clocks above S, and reads and writes of 128 bytes, each to a new row of bank 15, keep up to 22 reads
+and 28 writes outstanding (``throttle_reads`` and ``throttle_writes``) while the reads of banks 8 to 14 go on
+for about 12 more ticks. The age checker holds every wait to the cap. The rfcab case draws tRFCab from 60 to
+120 slots, so the fallback costs less than the forced REFpbs of eight banks and S charges the REFpbs.
+
+case_age_window_served (both sizes) sends 600 reads and writes of 32 bytes at random, 0 to 10 clocks apart, to
+two rows of PC0 bank 8 under the open policy at the reset timing, so both directions hold urgent entries and
+the mode alternates in windows. The first pass runs at AGE_CAP 0, where the threshold is zero, with
+``act_served_check`` on. That check fails a PRE that closes a bank after its ACT and before any column to it,
+unless the next row command of the bank is its REFpb or a REFab, and it fails when no ACT was followed by a
+column. The second pass repeats the traffic at AGE_CAP equal to S, where the registers give a bound, and the
+age checker holds every wait to it.
+
+case_age_window_long_trcd (both sizes) draws tRCD from 70 to 511 slots, AGE_CAP from 0 to 64 and the row
+policy, so G is above 30 and the registers give no bound. Forty 32-byte reads or writes at random, 0 to 40
+clocks apart, go to the same two rows. Each must complete within a limit that the case works from the age cap
+terms at the drawn tRCD, with the forty requests in place of the queue depth (21,120 clocks at 70 slots and
+92,724 at 511): reads from AR to the last R beat (``read_limit``), and every response after the last request
+(``expect_no_hang``).
+
+Four more cases draw their traffic at random, the last three with ``hot_blocks`` and ``hot_request``, which
+draw bursts of 1 to 16 beats that start in a set of hot 128-byte blocks, with a given share of reads, partial
+writes and narrow sizes. The first two hold the age cap to settings at which the registers give a bound.
 
 - case_age_urgent_hits sets the open policy and AGE_CAP 0 to 20 clocks above S. Reads of 128 bytes from 16
   IDs keep one row of bank 0 hit, up to 24 in flight, while lone 32-byte writes, partial and whole in turn,
@@ -239,8 +291,9 @@ that start in a set of hot 128-byte blocks, with a given share of reads, partial
   200 to 3,000 clocks.
 - case_age_refresh_spacing programs tRREFD to 194 slots under the closed policy with AGE_CAP 16,383 and
   IDLE_CLOSE 0 to 8, and case_age_refresh_spacing_open programs tRREFD to 200 slots under the open policy at
-  the default cap. Reads and writes on a few rows of every bank keep the row slot busy. Both accept either
-  value of ERROR.AGE_BOUND, which the age checker compares with its own S.
+  the default cap. Reads and writes on a few rows of every bank keep the row slot busy. With that tRREFD, G
+  is above 30 and F above I, so the registers give no bound, and every request must complete. The age
+  checker compares ERROR.AGE_BOUND with its own decision on every ERROR read.
 
 case_tras_short programs tRAS to 0, 1 and 2 slots under each row policy in turn and sends about 200 reads of
 32 bytes, then reads mixed with writes, to two rows of each of two banks, at most 40 outstanding. Every
@@ -256,12 +309,12 @@ Checkers and monitors in every top-level run
   QUEUE_DEPTH, term by term as the age cap section gives them, and decides in every clock whether the
   registers give a bound (AGE_CAP at least S, a tick count of up to 32 that closes the sum, UPDATE_INTERVAL
   zero or at least S, and G at most 30). At the start of every run it works the terms out for the reset
-  registers at depths 32 and 8 and fails the run unless they equal the worked example of the age cap section
-  (S of 4,929 and 1,825 clocks). A run fails when a wait reaches the cap. A wait that runs through a
-  clock without a bound, from its earliest acceptance to its end, is left out and counted as exempt, because
-  the specification promises nothing for it. In registers this covers the cap of 16 set to raise the error
-  bits and both programmed timing sets, whose G is above 30 (47 and 40 clocks), so no wait of that test is
-  checked after its first traffic phase.
+  registers at depths 32 and 8 and fails the run unless they equal the worked example of the age cap section.
+  A run fails when a wait reaches the cap. A wait that runs through a clock without a bound, from its
+  earliest acceptance to its end, is left out and counted as exempt, because the specification promises
+  nothing for it. In registers this covers the cap of 16 set to raise the error bits and both programmed
+  timing sets, whose G is above 30 (47 and 40 clocks), so no wait of that test is checked after its first
+  traffic phase.
 
   The checker also compares ERROR.AGE_BOUND in the read data of every ERROR read that a test makes with its
   own decision. The bit must read as set once a setting without a bound has stood for 4 clocks from INIT_START
@@ -321,8 +374,8 @@ Checkers and monitors in every top-level run
   Under the open policy no column carries it.
 - rsd_sched_pre_props counts the wait of the oldest urgent entry for the PRE of a row that it misses. A younger
   urgent hit of its direction does not hold the PRE, and an older urgent entry with a column still to issue
-  that hits the row does. A forced PRE or REFpb request is exempt from the next-clock rule while an urgent
-  entry with an issuable column waits on another closed bank, in the clock or the four before.
+  that hits the row does. It also fails a forced refresh request that is legal in one clock and not on the
+  row slot in the next.
 - rsd_sched_hold_checker fails when a column command names the bank of a forced PRE request in the clock
   after that request, or any bank in the clock after a forced PREA request, because a forced refresh keeps
   column commands away from its banks. It is bound into the rsd_sched bench as well.
@@ -339,21 +392,25 @@ Unit benches
 =========== ======================================================================================
 Bench       Cases added with the fixes of the built design
 =========== ======================================================================================
-rsd_ref     rate_step (steps 1x to 4x, 1x to 2x and 2x to 4x late in an interval, half the banks at
-            debt 5), priority (class, then highest debt, on every REFpb and PRE), busy_pref (two banks
-            owe one, the busy one of lower index waits, and a forced busy bank goes ahead of an idle owed
-            one), sr_race (a handshake in the clock an SRE is requested), with the tick rule modelled in
-            the bench
+rsd_ref     rate_step (steps 1x to 4x, 1x to 2x and 2x to 4x late in an interval, eight banks at
+            debt 5), fallback (at 16 and 48 banks, with every legal unforced refresh granted, row-hit
+            streams that hold 8 banks open give no REFab and at least 80 forced PREs in 30,000 clocks,
+            and streams that hold 9 banks open give at least 8 REFab in 30,000 clocks), priority (class,
+            then highest debt, on every REFpb and PRE), busy_pref (two banks owe one, the busy one of
+            lower index waits, and a forced busy bank goes ahead of an idle owed one), sr_race (a
+            handshake in the clock an SRE is requested), with the tick rule modelled in the bench
 rsd_init,   init_skew (the two PCs acknowledge table entries 1 to 7 clocks apart), strobes (every
 rsd_csr     strobe pattern on every writable register), exact table spacing in every test, service (S
-            and the threshold against values worked by hand for the default set and two programmed sets
-            at depths 8 and 32, and AGE_BOUND for a short cap, a short UPDATE_INTERVAL and a chunk
-            that does not fit a window, with sets D and E programming same-group limits below their
-            other-group partners and tCCDL below one clock), and the threshold against the bench's own S
-            in every clock. ctrl_forced (banks turn forced at random while controller updates fall due
-            every 300 clocks: each update starts only after a clock with no bank forced, and
-            ctrl_update_req rises within 96 clocks of its start), ctrl_hold (ctrl_update_req held
-            399, 400, 401 and 452 clocks, and UPDATE_LONG for the last two only),
+            and the threshold against values worked by hand for the default set and the programmed
+            sets A to L at depths 8 and 32, among them sets D and E with same-group limits below their
+            other-group partners and tCCDL below one clock, sets whose ticks no count closes and sets
+            H10 and H11 at the edge of the window reach, a threshold of AGE_CAP - S with AGE_BOUND
+            clear and irq low from INIT_START on at the reset registers, and AGE_BOUND for a short cap,
+            a short UPDATE_INTERVAL and a chunk that does not fit a window), and the threshold against
+            the bench's own S in every clock. ctrl_forced (banks turn forced at random while controller
+            updates fall due every 300 clocks: each update starts only after a clock with no bank
+            forced, and ctrl_update_req rises within 96 clocks of its start), ctrl_hold
+            (ctrl_update_req held 399, 400, 401 and 452 clocks, and UPDATE_LONG for the last two only),
             phy_in_ctrl (PHY requests in controller quiesces and while ctrl_update_req is set: each
             waits for the whole controller update, with its ack bound counted from the clock
             ctrl_update_req drops)
@@ -361,7 +418,21 @@ rsd_bank    timing sets skew (tRC below tRAS plus tRP), zero (limits of 0 and 1 
             511 slots) and random, and a PREA after reset that starts tRP on every untouched bank
 rsd_sched   short_ras0, short_ras1 and short_ras2 (tRAS of 0, 1 and 2 slots on four rows of two banks
             under the closed, open and adaptive policies: every entry is served within the watchdog,
-            and the timing checker holds tRAS to the programmed value)
+            and the timing checker holds tRAS to the programmed value), forced_burst (bursts of eight
+            forced refreshes of random banks 390 clocks apart, every entry urgent 20 clocks after it
+            is queued under the closed policy: at least 100 forced PREs or REFpbs are legal while an
+            urgent entry waits for an ACT to another closed bank), rcd_livelock (40 single-column
+            reads and writes, 0 to 40 clocks apart, to two rows of one bank with tRCD at 80 slots,
+            urgent after 20 clocks: every entry is served, and a row opened for the oldest urgent
+            entry of the mode is not precharged while that entry has a column pending), rcd_sweep
+            (rcd_livelock at eight tRCD values from 70 to 511 slots and one drawn from that range,
+            each after a reset, with the row policy taken in turn), late_act (the same traffic at the
+            default tRCD with gaps of up to 6 clocks: at least 20 urgent ACTs 20 clocks or more into
+            their mode). Every test fails a forced request that is legal in one clock and not
+            acknowledged in the next.
+PHY model   the ack bound of a request 20 clocks after a REFab (the rest of its tRFCab as W), 10
+            clocks for each forced REFpb, nothing for an unforced REFpb, and no check where tRFCab is
+            programmed longer than in the default set
 rsd_rq      age_hold and age_count (urgency and the age-cap error against the bench's own count),
             reserve_depth and reserve_max (RMW_RESERVE at QUEUE_DEPTH and at the widest value of the
             port: AXI reads keep flowing beside partial writes and never hold more than one entry)
@@ -385,8 +456,9 @@ axi_rob         rsd_axi_rob, depth 4        per-ID pick order, heads, carried fi
                                             complete head is picked within 11 clocks with the drain enabled
 axi_rob_cover   rsd_axi_rob, depth 4        the axi_rob harness reaches the list shapes (cover, depth 10)
 rq_age          rsd_rq_age, depth 4         ages, urgency, the age-cap error and the age matrix
-sched_mode      rsd_sched, 4 banks, depth 4 an urgent entry waits in the other mode for at most 32 clocks, and
-                                            its own mode is left only after a full dwell
+sched_mode      rsd_sched, 4 banks, depth 4 an urgent entry waits in the other mode for at most 32 + E clocks,
+                                            a mode stays past its dwell for at most E clocks in which both
+                                            directions wait, and its own mode is left only after a full dwell
 sched_issue     rsd_sched, 4 banks, depth 4 a ready urgent read that is first in order issues a column within 4
                                             clocks, with no refresh and no urgent write, and the order
                                             properties of rsd_sched_order_props
@@ -411,8 +483,9 @@ pre_refresh     rsd_sched, 4 banks, depth 4 sched_pre with refresh requests, wit
                                             request, and no unforced refresh from the third clock of the wait
 =============== =========================== ====================================================================
 
-Every proof job proves by k-induction, and axi_rob_cover is a cover run. Of the scheduler half of the age bound the mode is proven (sched_mode, with every input of
-rsd_sched free), and the column issue of a ready urgent entry (sched_issue, sched_groups, issue_write and
+Every proof job proves by k-induction, and axi_rob_cover is a cover run. Of the scheduler half of the age bound
+the mode is proven (sched_mode, with every input of rsd_sched free except tRCD and tCCDL, which keep their
+values after reset), and the column issue of a ready urgent entry (sched_issue, sched_groups, issue_write and
 groups_write), the ACT of an urgent read whose bank is closed (row_urgent), the PRE of an urgent entry that
 misses an open row (sched_pre, pre_write and pre_groups), and the delay that refresh adds to the column and
 PRE waits (sched_refresh, pre_refresh and pre_groups). bank_ready and bank_ready_skew prove that the bank
