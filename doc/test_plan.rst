@@ -194,10 +194,11 @@ controller update falling due and its request, and how many SRXs between a PHY u
 without a limit, because the specification states neither. It also prints how many SREs went out within 4
 clocks after a PHY update ack dropped, which shows that case_sr_update_race held entries across updates.
 
-case_age_group_partners programs tRRDL (2 slots) below tRRDS (80) and WR to RD of the same group (4) below that
-of the other group (80), so that the registers take the other-group values, and sets AGE_CAP to
-1,000 + 320 D clocks. That is above the service time worked from the other-group values (3,377 clocks at depth 8
-and 11,137 at depth 32) and from the same-group values (1,825 and 4,929 clocks), so AGE_BOUND stays clear. Row
+case_age_group_partners programs tRRDL (2 slots) below tRRDS (60) and WR to RD of the same group (4) below that
+of the other group (60), so that the registers take the other-group values, and sets AGE_CAP 64 clocks above
+the S of the age model. That is above the service time worked from the other-group values (3,390 clocks at
+depth 8 and 10,464 at depth 32) and from the same-group values (2,580 and 6,991 clocks), so AGE_BOUND stays
+clear. Row
 misses to two banks per PC, two reads to a write, half of the reads to rows written eight rounds before, keep
 both queues full while the age checker measures every wait against the cap. The case adds the ``timing``
 operation, which writes a timing register and hands its slot count to the device models.
