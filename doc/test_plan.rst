@@ -217,14 +217,13 @@ The age cases take their random values from the case runner's own generator, see
 each line replays exactly. ``draw`` gives a symbol a value between two bounds, and ``service`` gives S as the
 age checker works it from the registers written so far.
 
-case_age_group_partners programs tRRDL (2 slots) below tRRDS (80) and WR to RD of the same group (4) below that
-of the other group (80), so that the registers take the other-group values, and sets AGE_CAP 64 clocks above
-the S that ``service`` gives. At depth 8 that S is 4,176 clocks, against 2,580 from the same-group values, and
-AGE_BOUND stays clear. At depth 32 no count of up to 32 ticks closes the sum with the other-group values, so
-``service`` gives no S, the case writes a cap of 63 clocks and the registers give no bound. Row misses to two
-banks per PC, two reads to a write, half of the reads to rows written eight rounds before, keep both queues
-full while the age checker measures every wait against the cap. The case adds the ``timing`` operation, which
-writes a timing register and hands its slot count to the device models.
+case_age_group_partners programs tRRDL (2 slots) below tRRDS (60) and WR to RD of the same group (4) below that
+of the other group (60), so that the registers take the other-group values, and sets AGE_CAP 64 clocks above
+the S of the age model. That is above the service time worked from the other-group values (3,390 clocks at
+depth 8 and 10,464 at depth 32) and from the same-group values (2,580 and 6,991 clocks), so AGE_BOUND stays
+clear. Row misses to two banks per PC, two reads to a write, half of the reads to rows written eight rounds
+before, keep both queues full while the age checker measures every wait against the cap. The case adds the
+``timing`` operation, which writes a timing register and hands its slot count to the device models.
 
 The two age_urgent cases run reads and whole writes of both directions on a few banks behind read streams, with
 every bank starting at the forced level:
