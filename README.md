@@ -91,7 +91,7 @@ top level are left out of its layout.
 | streaming reads, 16 IDs, 128 B, refresh below 85 C | 90% of 51.2 GB/s | 99.55% | test (stream 48 32) |
 | mixed traffic, data-bus use | 80% | 77.55% | test (mixed 48 32) |
 | gather, random 32 B reads | 30% of peak | 24.6% at 0.49 ACT per clock per PC, 0.98 AR per clock | test (gather 48 32) |
-| gather, worst read wait | below the age cap (4,096 clocks) | 242 clocks | test (gather 48 32) |
+| gather, worst read wait | below the age cap (10,240 clocks, reset value) | 242 clocks | test (gather 48 32) |
 | PHY update ack | within the fixed bound of the specification: 516, 608 and 800 clocks at 16, 32 and 48 banks | no miss in any test, both sizes | test (the PHY model checks every update) |
 | line and branch coverage | 90% each | 99.9% of lines (2,276 of 2,278), 99.8% of branches (892 of 894), three exclusions with their reasons | coverage |
 | cover points of the test plan | every one hit | 55 of 55 | coverage |
