@@ -1301,6 +1301,9 @@ void rsd_age_wdata(int port, const svBitVecVal *data) {
 // the cap. Reads are decided at their R offer.
 void rsd_age_clock_end(void) {
   size_t kept = 0;
+  // A register write of this clock that leaves no bound exempts every wait now under way, before any is
+  // held against the new cap.
+  if (bound_missing()) a.no_bound_clock = a.clock + 1;
   for (size_t i = 0; i < a.num_live_writes; i++) {
     uint32_t id = a.live_writes[i];
     request_t *r = &a.requests[id];
