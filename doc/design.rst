@@ -133,7 +133,10 @@ dropped, once the entry has no column left, and at every switch. While a set bit
 the switch at the end of the dwell waits. A counter of the clocks that the extension has held the mode
 restarts at each switch and ends the extension at E, which a register computes from tRCD and tCCDL. A tRCD
 longer than the rest of a window would otherwise let the other direction close the row before its column in
-every window.
+every window. An urgent ACT picked in the last clock of a mode would reach the port in the first clock of the
+next one and get no bit, so stage 3 drops an urgent ACT whose direction is not the mode of the next clock
+while the other direction has urgent entries. That next mode follows from the dwell, the extension and the
+two urgency flags, all registered, so the row pick does not wait for the watermark compare.
 
 Queues
 ------

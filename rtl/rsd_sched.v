@@ -414,6 +414,20 @@ module rsd_sched #(
       (~wr_urgent_live | (write_mode_q & dwell_done & ~wr_extend));
   assign urgent_pulls_write = wr_urgent_live &
       (~rd_urgent_live | (~write_mode_q & dwell_done & ~rd_extend));
+
+  // Urgent ACTs at a switch
+  // Stage 3 drops an urgent ACT whose direction is not the mode of the next clock, in which it would
+  // reach the port, while the other direction has urgent entries. Its row would get no extension,
+  // and the other direction could precharge it before its first column. With an urgent entry
+  // waiting, the urgency terms alone decide the next mode, so no watermark logic feeds the row pick.
+  wire urgent_next_write;
+  wire rd_act_stop;
+  wire wr_act_stop;
+
+  assign urgent_next_write = write_mode_q ? ~urgent_pulls_read : urgent_pulls_write;
+  assign rd_act_stop = wr_urgent_live & urgent_next_write;
+  assign wr_act_stop = rd_urgent_live & ~urgent_next_write;
+
   assign to_write = ~write_mode_q & (urgent_pulls_write |
       (~rd_urgent_live & wr_live & ((wr_issue_count >= cfg_wr_high) | ~rd_live)));
   // Write mode drains its whole batch before the low watermark can end it, so
@@ -562,6 +576,8 @@ module rsd_sched #(
       .init_req_mr(init_req_mr),
       .init_req_value(init_req_value),
       .urgent_row_s1(urgent_row_s1),
+      .rd_act_stop(rd_act_stop),
+      .wr_act_stop(wr_act_stop),
       .bk_open(bk_open),
       .bk_act_ok(bk_act_ok),
       .bk_pre_ok(bk_pre_ok),

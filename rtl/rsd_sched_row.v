@@ -16,6 +16,8 @@ module rsd_sched_row #(
     init_req_mr,
     init_req_value,
     urgent_row_s1,
+    rd_act_stop,
+    wr_act_stop,
     bk_open,
     bk_act_ok,
     bk_pre_ok,
@@ -77,6 +79,8 @@ module rsd_sched_row #(
   input wire [RSD_MR_NUM_W-1:0] init_req_mr;
   input wire [RSD_MR_VALUE_W-1:0] init_req_value;
   input wire urgent_row_s1;  // an urgent entry needs an ACT or a PRE
+  input wire rd_act_stop;  // no urgent read ACT, the next clock is write mode
+  input wire wr_act_stop;
 
   // BANK STATE AND LEGALITY
   input wire [NUM_BANKS-1:0] bk_open;
@@ -213,7 +217,8 @@ module rsd_sched_row #(
       row_legal[row_cand] = row_valid_s2[row_cand] & ~init_stop &
           (row_act_s2[row_cand] ?
            act_ok_pad[row_cand_bank] & ~open_pad[row_cand_bank] & ~act_hold_all &
-           ~(act_hold_bank & (row_cand_bank == ref_req_bank)) :
+           ~(act_hold_bank & (row_cand_bank == ref_req_bank)) &
+           ~(row_urgent_s2[row_cand] & (row_write_s2[row_cand] ? wr_act_stop : rd_act_stop)) :
            pre_ok_pad[row_cand_bank] & open_pad[row_cand_bank] & row_pre_still[row_cand]);
     end
     entry_urgent_go = 1'b0;

@@ -76,6 +76,8 @@ module rsd_sched_order_props #(
   logic [QUEUE_DEPTH-1:0] wr_col_first;
   logic rd_urgent_any;
   logic wr_urgent_any;
+  logic rd_urgent_wait;  // an urgent read has an issuable column off the port, as the mode sees it
+  logic wr_urgent_wait;
 
   function automatic logic rd_before(int first, int second);
     return (rq_rd_rmw[first] && !rq_rd_rmw[second]) ||
@@ -107,6 +109,14 @@ module rsd_sched_order_props #(
     end
     rd_urgent_any = rd_row_set != 0;
     wr_urgent_any = wr_row_set != 0;
+    rd_urgent_wait = 1'b0;
+    wr_urgent_wait = 1'b0;
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      if (rq_rd_urgent[entry] && (rq_rd_issue[entry*COLS+:COLS] & ~rd_port[entry*COLS+:COLS]) != 0)
+        rd_urgent_wait = 1'b1;
+      if (rq_wr_urgent[entry] && (rq_wr_issue[entry*COLS+:COLS] & ~wr_port[entry*COLS+:COLS]) != 0)
+        wr_urgent_wait = 1'b1;
+    end
     rd_row_first = rd_row_set;
     wr_row_first = wr_row_set;
     rd_col_first = rd_col_set;
@@ -211,16 +221,22 @@ module rsd_sched_order_props #(
   // The row command goes out three clocks after the queue state. The mode of the next clock decides
   // between the directions, as the row rules say, unless the other direction has no urgent entry. The
   // third clock brings the bank flags of the row slot and of column slot 0, and the columns that went
-  // to the port in the meantime are no longer due.
+  // to the port in the meantime are no longer due. An urgent ACT is not due in a clock of the other
+  // direction's mode when the queue state that set that mode, the one after the ACT's own, had an
+  // urgent entry of the other direction waiting.
   logic act_due_q1;
   logic act_write_q1;
   logic act_other_q1;  // the other direction had an urgent entry
   logic [5:0] act_bank_q1;
   logic [ROW_W-1:0] act_row_q1;
   logic act_due_q2;
+  logic act_write_q2;
+  logic act_stop_q2;  // the other direction had an urgent entry waiting in the next queue state
   logic [5:0] act_bank_q2;
   logic [ROW_W-1:0] act_row_q2;
   logic act_due_q3;
+  logic act_write_q3;
+  logic act_stop_q3;
   logic [5:0] act_bank_q3;
   logic [ROW_W-1:0] act_row_q3;
   logic col_due_q1;
@@ -266,9 +282,13 @@ module rsd_sched_order_props #(
       act_bank_q1 <= '0;
       act_row_q1 <= '0;
       act_due_q2 <= 1'b0;
+      act_write_q2 <= 1'b0;
+      act_stop_q2 <= 1'b0;
       act_bank_q2 <= '0;
       act_row_q2 <= '0;
       act_due_q3 <= 1'b0;
+      act_write_q3 <= 1'b0;
+      act_stop_q3 <= 1'b0;
       act_bank_q3 <= '0;
       act_row_q3 <= '0;
       col_due_q1 <= 1'b0;
@@ -292,9 +312,13 @@ module rsd_sched_order_props #(
       act_bank_q1 <= act_bank;
       act_row_q1 <= act_row;
       act_due_q2 <= act_due_q1 && act_mode_ok;
+      act_write_q2 <= act_write_q1;
+      act_stop_q2 <= act_write_q1 ? rd_urgent_wait : wr_urgent_wait;
       act_bank_q2 <= act_bank_q1;
       act_row_q2 <= act_row_q1;
       act_due_q3 <= act_due_q2 && act_slot_ok;
+      act_write_q3 <= act_write_q2;
+      act_stop_q3 <= act_stop_q2;
       act_bank_q3 <= act_bank_q2;
       act_row_q3 <= act_row_q2;
       col_due_q1 <= col_due;
@@ -323,7 +347,8 @@ module rsd_sched_order_props #(
   logic bad_urgent_act;
   logic bad_urgent_column;
 
-  assign bad_urgent_act = act_due_q3 && !(sc_row_valid && sc_row_cmd == CMD_ACT &&
+  assign bad_urgent_act = act_due_q3 && !(act_stop_q3 && sc_write_mode != act_write_q3) &&
+      !(sc_row_valid && sc_row_cmd == CMD_ACT &&
       sc_row_bank == act_bank_q3 && sc_row_row == act_row_q3);
   assign bad_urgent_column = col_due_q3 && !(sc_col_valid[0] && sc_col_write[0] == col_write_q3 &&
       sc_col_entry[ENTRY_W-1:0] == col_entry_q3 && col_live_q3[sc_col_pos[1:0]]);

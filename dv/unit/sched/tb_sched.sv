@@ -405,12 +405,14 @@ module tb_sched;
   endfunction
 
   // ROWS OPENED FOR URGENT ENTRIES
-  // An ACT that goes out in a mode for the row of the oldest urgent entry of that mode's direction
-  // with an issuable column opens the row for that entry, which no younger entry of its direction may
-  // close. In the two-row tests a PRE on the row slot fails while that entry still has a column
-  // pending. An ACT at least LATE_ACT clocks into its mode cannot finish its chunk inside the window,
-  // so the extension must carry it.
+  // An ACT for the row of the oldest urgent entry of the mode's direction with an issuable column
+  // opens the row for that entry, which no younger entry of its direction may close. So does an ACT
+  // for the oldest urgent entry of the other direction, when that entry was urgent in the queue state
+  // the ACT was picked from. In the two-row tests a PRE on the row slot fails while that entry still
+  // has a column pending, whichever mode the ACT went out in. An ACT at least LATE_ACT clocks into its
+  // mode cannot finish its chunk inside the window, so the extension must carry it.
   localparam int LATE_ACT = 20;
+  localparam int PICK_CLOCKS = 4;  // from a queue state to its ACT on the port, and one clock more
   int opened_id[NUM_BANKS];  // reads 0 to QUEUE_DEPTH-1, then writes, -1 for none
   longint opened_seq[NUM_BANKS];
   longint late_acts;
@@ -440,12 +442,19 @@ module tb_sched;
   task automatic note_act(int bank, int row);
     int e;
     bit is_write;
-    is_write = sc_write_mode;
-    e = oldest_urgent(is_write);
-    if (e >= 0 && (is_write ? (wr_q[e].bank != bank || wr_q[e].row != row) :
-                   (rd_q[e].bank != bank || rd_q[e].row != row)))
-      e = -1;
     opened_id[bank] = -1;
+    e = -1;
+    is_write = sc_write_mode;
+    for (int side = 0; side < 2 && e < 0; side++) begin
+      is_write = (side == 0) ? sc_write_mode : !sc_write_mode;
+      e = oldest_urgent(is_write);
+      if (e >= 0 && (is_write ? (wr_q[e].bank != bank || wr_q[e].row != row) :
+                     (rd_q[e].bank != bank || rd_q[e].row != row)))
+        e = -1;
+      if (e >= 0 && side == 1 && clock_count - (is_write ? wr_q[e].alloc_at : rd_q[e].alloc_at) <
+          urgent_age + PICK_CLOCKS)
+        e = -1;
+    end
     if (e >= 0) begin
       opened_id[bank]  = is_write ? e + QUEUE_DEPTH : e;
       opened_seq[bank] = is_write ? wr_q[e].seq : rd_q[e].seq;
