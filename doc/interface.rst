@@ -743,7 +743,8 @@ during an update only refresh at the forced level is requested (see the PHY cont
 A request for a bank at the forced level is forced. The scheduler takes a forced request in the first clock in
 which it is legal, ahead of every queued row command, and keeps ACT and column commands away from the bank
 (a PRE goes first even over pending row hits). An unforced request takes the row slot only when no queued row
-command wants it.
+command wants it. While a bank at the forced level is closed but may not take its REFpb yet, only forced
+requests are made, because a REFpb of another bank would restart tRREFD for it.
 
 When more than 8 banks are at the forced level and every bank is above -8, the unit holds every bank and
 issues a PREA (when a bank is open) and then a REFab, both forced.

@@ -381,6 +381,24 @@ module rsd_ref #(
   wire all_bank_mode = many_forced_q && !(|floor_q) && !yielding;
   wire all_bank_pay = entry_refab_q && !(|floor_q);
 
+  // Forced bank waiting for its REFpb
+  // While a forced bank is closed but may not take its REFpb yet, only forced requests go out. Every
+  // REFpb of another bank restarts tRREFD for it, and with tRREFD longer than tRFCpb the bank refreshed
+  // last stays the only ready one, so pull-ins of that bank would keep the forced bank waiting past
+  // its limit. The flag is staged with the pick, so a stale unforced pick is dropped as well.
+  reg forced_wait_s1;
+  reg forced_wait_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forced_wait_s1 <= 1'b0;
+      forced_wait_s2 <= 1'b0;
+    end else begin
+      forced_wait_s1 <= |(forced_live & ~bk_open & ~bk_refpb_ok);
+      forced_wait_s2 <= forced_wait_s1;
+    end
+  end
+
   // PICK STAGE 1
   // Registers every bank's pick key and whether it is a candidate, with one bit per key that has a
   // candidate. A 48-way maximum of keys does not fit one clock, so the top key and the lowest bank
@@ -601,7 +619,8 @@ module rsd_ref #(
         end else begin
           // A pull-in, or a PRE of an unforced bank, picked before the state moved is dropped.
           req_valid_next = pick_found && (top_key_s2 > LEVEL_ZERO || pull_allowed) &&
-              !(pick_open && (top_key_s2 < KEY_FORCED || yielding));
+              !(pick_open && (top_key_s2 < KEY_FORCED || yielding)) &&
+              !(forced_wait_s2 && top_key_s2 < KEY_FORCED);
           req_forced_next = top_key_s2 >= KEY_FORCED && !yielding;
           req_quiesce_ok_next = req_forced_next;
         end

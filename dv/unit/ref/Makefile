@@ -6,7 +6,7 @@ JOBS ?= 2
 RTL := $(ROOT)/rtl/rsd_ref.v
 BENCH := tb_ref.sv
 TESTS := ticks pull_in forced_hit fallback self_refresh debt_limit random priority busy_pref rate_step sr_race \
-	srx_restart overrun temp_low
+	srx_restart overrun temp_low long_rrefd
 SEEDS := 1 2
 
 # The smallest and the largest bank count, each with its own queue depth.

@@ -15,12 +15,13 @@ module tb_ref;
   localparam int T_RP = 6;
   localparam int T_RC = 18;
   localparam int T_RFCPB = 64;
-  localparam int T_RREFD = 4;
   localparam int T_RFCAB = 140;
   localparam int T_XS = 144;
   localparam int T_CKESR = 6;
   localparam int XS_SLOTS = 288;
   localparam int REFI_SLOTS = 3120;
+
+  int t_rrefd;  // clocks, 4 in the default set
 
   // Debt levels of the specification
   localparam int DEBT_FORCED = 6;
@@ -470,10 +471,16 @@ module tb_ref;
       if (latch && !owed_any) due = 1;
     end else begin
       bit owed_waiting = 0;
+      bit forced_waiting = 0;
+      // a forced bank that is closed and not ready lets only forced refresh bring a request
+      for (int b = 0; b < NB; b++) begin
+        if (debt[b] >= DEBT_FORCED && !bk_open[b] && !bk_refpb_ok[b] && !yielding()) forced_waiting = 1;
+      end
       for (int b = 0; b < NB; b++) begin
         if (debt[b] >= DEBT_FORCED && bk_open[b] && !yielding()) due = 1;
-        if (debt[b] >= 1 && !bk_open[b] && bk_refpb_ok[b]) due = 1;
-        if (!latch && !h_busy[s][b] && debt[b] > DEBT_PULL_FLOOR && !bk_open[b] && bk_refpb_ok[b])
+        if (debt[b] >= (forced_waiting ? DEBT_FORCED : 1) && !bk_open[b] && bk_refpb_ok[b]) due = 1;
+        if (!forced_waiting && !latch && !h_busy[s][b] && debt[b] > DEBT_PULL_FLOOR && !bk_open[b] &&
+            bk_refpb_ok[b])
           due = 1;
         // an entry waits for an owed bank to close, or to become ready, before it pays
         if (debt[b] >= 1 && (bk_open[b] || !bk_refpb_ok[b])) owed_waiting = 1;
@@ -890,7 +897,7 @@ module tb_ref;
     for (int b = 0; b < NB; b++) begin
       bit closed_ready = !b_open[b] && t - b_close[b] >= T_RP && t - b_act[b] >= T_RC &&
           t - b_refpb[b] >= T_RFCPB && t - refab_time >= T_RFCAB && t - b_srx >= T_XS && !b_in_sr;
-      f_rok[b] = closed_ready && (t - refpb_any >= T_RREFD || refpb_any_bank == b);
+      f_rok[b] = closed_ready && (t - refpb_any >= t_rrefd || refpb_any_bank == b);
       f_pre_ok[b] = b_open[b] && t - b_act[b] >= T_RAS && !b_in_sr;
       if (t - b_refpb[b] < T_RFCPB) refpb_done = 0;
       all_closed_ready &= closed_ready;
@@ -1228,6 +1235,7 @@ module tb_ref;
     temp_4x_set = 95;
     hyst_set = 2;
     refi_set = REFI_SLOTS;
+    t_rrefd = 4;
     sr_req_set = 0;
     sr_idle_set = 0;
     port_delay_min = 0;
@@ -1320,6 +1328,19 @@ module tb_ref;
     temp_set = 99;
     clocks(8 * (refi_set >> 3) + 500);
     if (n_pull < NB * 7) fail($sformatf("only %0d pull-ins", n_pull));
+  endtask
+
+  // A LONG tRREFD
+  // With tRREFD longer than tRFCpb the bank refreshed last is the only one ready for a REFpb, so
+  // pull-ins of idle banks could keep every other bank waiting. Banks that come to the forced level
+  // meanwhile must still get their REFpbs within the debt limit at the 1x rate.
+  task automatic test_long_rrefd();
+    t_rrefd = 97;
+    arrive_pct = 0;
+    wait_ready();
+    clocks(12 * (refi_set >> 1));
+    if (max_debt_seen > DEBT_MAX) fail($sformatf("debt reached %0d", max_debt_seen));
+    if (n_pull == 0) fail("no pull-in");
   endtask
 
   // FORCED REFRESH OF A MONOPOLIZED BANK
@@ -1906,6 +1927,7 @@ module tb_ref;
       "srx_restart": test_srx_restart();
       "overrun": test_overrun();
       "temp_low": test_temp_low();
+      "long_rrefd": test_long_rrefd();
       "random": test_random(120000);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
