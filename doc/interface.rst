@@ -587,11 +587,10 @@ In the first two rules and the refresh rule an entry is urgent with a column tha
 first in rank among such entries of its direction (for the row hit, among those that hit their row and have a
 column that is not on the port). Older in the precharge rules means earlier in rank. When both directions
 have an urgent entry with a column that may issue, the ACT rule applies to the direction of the mode in the
-next clock. An urgent ACT is never on the row slot in a clock of the other direction's mode when the queue
-state that set the mode of that clock has an urgent entry of the other direction with a column that may
-issue. The ACT rule then also needs the mode to stay in the entry's direction up to the clock of the ACT. A
-row opened for an urgent entry while the other direction has urgent entries is therefore opened in a clock of
-its own direction's mode, and the window extension covers it.
+next clock. An urgent ACT never reaches the row slot in a clock of the other direction's mode while the queue
+state that set that mode has an urgent entry of the other direction with a column that may issue. A row opened
+for an urgent entry while both directions have urgent entries is therefore opened in its own mode, and the
+window extension covers it.
 
 With urgent entries in both directions the mode alternates. Each direction keeps the mode for a dwell of 31
 clocks and the switch takes one more, so a window lasts M = 32 clocks, or up to M + E when it is extended.
