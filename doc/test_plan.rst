@@ -397,7 +397,9 @@ rsd_ref     rate_step (steps 1x to 4x, 1x to 2x and 2x to 4x late in an interval
             and streams that hold 9 banks open give at least 8 REFab in 30,000 clocks), priority (class,
             then highest debt, on every REFpb and PRE), busy_pref (two banks owe one, the busy one of
             lower index waits, and a forced busy bank goes ahead of an idle owed one), sr_race (a
-            handshake in the clock an SRE is requested), with the tick rule modelled in the bench
+            handshake in the clock an SRE is requested), long_rrefd (idle banks with tRREFD of 97
+            clocks at the 1x rate: every debt stays within -8 to +8), with the tick rule modelled in
+            the bench
 rsd_init,   init_skew (the two PCs acknowledge table entries 1 to 7 clocks apart), strobes (every
 rsd_csr     strobe pattern on every writable register), exact table spacing in every test, service (S
             and the threshold against values worked by hand for the default set and the programmed
@@ -423,7 +425,7 @@ rsd_sched   short_ras0, short_ras1 and short_ras2 (tRAS of 0, 1 and 2 slots on f
             urgent entry waits for an ACT to another closed bank), rcd_livelock (40 single-column
             reads and writes, 0 to 40 clocks apart, to two rows of one bank with tRCD at 80 slots,
             urgent after 20 clocks: every entry is served, and a row opened for the oldest urgent
-            entry of the mode is not precharged while that entry has a column pending), rcd_sweep
+            entry of either direction is not precharged while that entry has a column pending), rcd_sweep
             (rcd_livelock at eight tRCD values from 70 to 511 slots and one drawn from that range,
             each after a reset, with the row policy taken in turn), late_act (the same traffic at the
             default tRCD with gaps of up to 6 clocks: at least 20 urgent ACTs 20 clocks or more into
