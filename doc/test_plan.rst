@@ -131,7 +131,7 @@ and AXI requests that are accepted in the first clock of READY.
 Updates and self-refresh. case_sr_update_race makes a self-refresh entry fall due, by the idle timeout and by
 SR_REQ, at every clock from before a PHY or controller update request to well into its ack.
 case_ctrl_update_forced makes a controller update fall due one clock after READY, when every bank starts at the
-forced level, and then, while read streams hold half the banks of each PC open at the 4x rate, alternately a
+forced level, and then, while read streams hold eight banks of each PC open at the 4x rate, alternately a
 few clocks after a refresh tick, when those banks are forced, and up to 16 clocks before one, so that the tick
 forces them during the quiesce. Both turn on the runner's ``ctrl_update_check``, which holds every rise of
 ctrl_update_req to the acknowledge bound counted from the clock in which the update fell due (see the PHY model
