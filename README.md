@@ -92,12 +92,12 @@ top level are left out of its layout.
 | mixed traffic, data-bus use | 80% | 77.55% | test (mixed 48 32) |
 | gather, random 32 B reads | 30% of peak | 24.6% at 0.49 ACT per clock per PC, 0.98 AR per clock | test (gather 48 32) |
 | gather, worst read wait | below the age cap (10,240 clocks, reset value) | 242 clocks | test (gather 48 32) |
-| PHY update ack | within the fixed bound of the specification: 516, 608 and 800 clocks at 16, 32 and 48 banks | no miss in any test, both sizes | test (the PHY model checks every update) |
-| line and branch coverage | 90% each | 99.9% of lines (2,276 of 2,278), 99.8% of branches (892 of 894), three exclusions with their reasons | coverage |
+| PHY update ack | within the per-PC bound r + 96 + X and the fixed bound of the specification (516, 608 and 800 clocks at 16, 32 and 48 banks) | no miss in any test, both sizes | test (the PHY model checks every update) |
+| line and branch coverage | 90% each | 99.9% of lines (2,309 of 2,311), 99.8% of branches (893 of 895), three exclusions with their reasons | coverage |
 | cover points of the test plan | every one hit | 55 of 55 | coverage |
 | proofs | every job PASS | 22 of 22 jobs PASS | formal |
 | mutants | every row killed, at most two waived | 30 of 30 killed, none waived | mutants-ci, mutants |
-| CI run (.ci/run) on a clean clone | under 90 minutes on 2 cores | 66.3 minutes on 2 cores (taskset): commit 25a46fe ran lint, elab, test, coverage and formal in 59.0 minutes, with coverage stopped by two exclusions left on moved lines (since mended), so mutants-ci was then run alone on the same cores in 7.2 minutes | .ci/run |
+| CI run (.ci/run) on a clean clone | under 90 minutes on 2 cores | 59.0 minutes on 2 cores (taskset, CI=true, empty HOME, commit ae18d1f, with synthesis and layout runs on the other cores): lint 45 checks, elab 12 runs, test 149 passed with 3 known failures, coverage passed, mutants-ci 30 of 30, formal 22 of 22 | .ci/run |
 
 The use-case figures are measured at 48 banks and depth 32, the size the targets apply to. At 16 banks and
 depth 8 the eight read entries of a pseudo-channel cannot cover the read latency. Each figure is one run of
@@ -115,24 +115,22 @@ clocks after the RD, and the AXI master drives this stimulus:
   or fewer wait at the master.
 
 Synthesis at 48 banks and depth 32, slow corner, 400 MHz (2,500 ps). The whole block was synthesized and
-timed in one run (make synth, 1 hour 41 minutes and 7.5 GB at its peak on a shared
-machine), so paths that cross units are timed as they are in the block:
+timed in one run (make synth, 1 hour 22 minutes and 3.4 GB at its peak on a shared machine), so paths that
+cross units are timed as they are in the block. The run is of commit 6b61eb2, whose RTL is that of this
+release:
 
 | instance | cells | area (um2) | make target |
 | --- | --- | --- | --- |
-| rsd_hbmc, whole block | 868,351 (97 macros) | 119,152.7 | synth |
-| rsd_pc, PC0 | 382,416 (48 macros) | 52,244.4 | synth |
-| rsd_pc, PC1 | 381,338 (48 macros) | 52,189.0 | synth |
-| rsd_axi | 86,404 (1 macro) | 12,249.9 | synth |
-| rsd_csr | 11,613 | 1,614.4 | synth |
-| rsd_init | 6,574 | 854.0 | synth |
+| rsd_hbmc, whole block | 909,786 (97 macros) | 124,277.7 | synth |
+| rsd_pc, PC0 | 404,093 (48 macros) | 54,899.8 | synth |
+| rsd_pc, PC1 | 400,434 (48 macros) | 54,597.6 | synth |
+| rsd_axi | 86,581 (1 macro) | 12,248.6 | synth |
+| rsd_csr | 12,024 | 1,670.5 | synth |
+| rsd_init | 6,648 | 860.1 | synth |
 
-The worst setup slack of the block is +191.2 ps, from the PHY read-data valid input to the owed-copy counts of
-a write entry in rsd_rq (27 levels), with no negative slack anywhere, and +418.7 ps between registers (the
-row slot of rsd_sched, 45 levels). These figures are of commit 57f085d, before the repairs of the scheduler's
-PRE check and urgent precharge, the closed-page auto-precharge, the refresh hold, the service time, the
-refresh unit, the update gating and the read reserve, which add a 32-to-1 selection of stage-1 flags to the row
-slot of rsd_sched and small terms elsewhere. A run on the repaired RTL has not finished.
+The worst setup slack of the block is +188.9 ps, from the PHY read-data valid input to the owed-copy counts of
+a write entry in rsd_rq (27 levels), with no negative slack anywhere, and +303.2 ps between registers (the
+row slot of rsd_sched to its urgent-ACT flag, 48 levels).
 
 Synthesis runs time data pins only, because resets are buffered at placement. The block run puts 40% of the
 clock on its own ports. The runs of single modules (make synth-<module>, and the former rows per unit) put 40%
@@ -145,30 +143,31 @@ Layout at 16 banks and depth 8 (make pnr-<unit>, WC and BC corners, instances af
 | unit | instances | routed | DRC | setup slack WC / BC | hold slack WC / BC |
 | --- | --- | --- | --- | --- | --- |
 | rsd_rmw | 862 | every net | 0 | +69.9 / +276.8 ps | +27.0 / +7.2 ps |
-| rsd_ref | 5,051 | every net | 0 | +355.4 / +406.8 ps | +19.5 / +5.6 ps |
+| rsd_ref | 4,965 | every net | 0 | +353.2 / +406.0 ps | +19.1 / +3.3 ps |
 | rsd_bank | 15,941 | every net | 0 | +387.8 / +828.1 ps | +32.2 / +6.3 ps |
 | rsd_init | 8,688 | every net | 0 | +753.1 / +1,114.1 ps | +24.4 / +6.3 ps |
-| rsd_csr | 16,360 | every net | 0 | +127.1 / +307.8 ps | +28.2 / +2.8 ps |
+| rsd_csr | 16,844 | every net | 0 | +94.1 / +292.7 ps | +39.2 / +3.1 ps |
 | rsd_axi_decerr | 931 | every net | 0 | +1,163.4 / +1,318.4 ps | +10.7 / +8.9 ps |
 | rsd_axi_rsplit | 1,772 | every net | 0 | +112.6 / +292.5 ps | +16.7 / +8.2 ps |
 | rsd_axi_ar_fifo | 2,514 | every net | 0 | +783.8 / +1,119.8 ps | +32.6 / +15.5 ps |
 | rsd_axi_bresp | 4,765 | every net | 0 | +441.6 / +982.6 ps | +12.3 / +8.1 ps |
 | rsd_axi_rdrain | 23,396 after synthesis | stopped in clock-tree synthesis (hold repair) | | | |
-| rsd_sched | 30,924 after synthesis | not finished (detailed routing stopped after 25 minutes) | | +230 ps at WC after global routing | +11.1 ps at WC after global routing |
+| rsd_sched | 40,330 after global routing | not finished (detailed routing stopped in its third iteration, 9,743 violations) | | +133.9 ps at WC after global routing | |
 | rsd_rq | 41,816 after synthesis | stopped in clock-tree synthesis (hold repair) | | | |
 | rsd_axi_rob | 11,861 after synthesis, 16,970 after global routing | not finished (detailed routing stopped after its first pass, 3,280 violations) | | -316.7 ps at WC after global routing | +11.1 ps at BC after global routing |
 | rsd_axi_wsplit | 11,305 after synthesis, 19,870 after global routing | not finished (detailed routing stopped after its first pass, 3,481 violations) | | +12.1 ps at WC after global routing | +10.0 ps at BC after global routing |
 | rsd_axi_aw_fifo | 22,991 after synthesis | not run | | | |
 
-The rsd_ref, rsd_init and rsd_csr rows are of commit 0431fd5, which holds the repaired refresh unit (interval
-restart at the SRX, the debt ceiling and yield, the clamped fall-back levels), the forced-only refresh of an
-update, and the new service time and threshold of rsd_csr_age. The runs took 13.3, 30.4 and 38.6 minutes and
-2.0, 2.8 and 4.6 GB on a shared machine. Every other row predates the repairs. Of those, rsd_sched and rsd_rq
-hold repaired logic (the scheduler's PRE check, urgent precharge, auto-precharge, refresh hold and mode
-urgency, and the read reserve of rsd_rq_alloc) that has not been laid out, while rsd_rmw, rsd_bank and the
-parts of rsd_axi are unchanged. rsd_rmw and rsd_bank were laid out before the fix that turns recovery and
-removal checks off at the floorplan step, where the unbuffered reset then kept the setup repair busy without
-changing the netlist.
+The rsd_ref and rsd_csr rows are of the RTL of this release: rsd_ref of commit 6b61eb2 (8.1 minutes, 3.4 GB)
+and rsd_csr of commit 9c7c2ac (26.2 minutes, 6.1 GB), whose rsd_csr and include files have not changed
+since. The rsd_init row is of commit 0431fd5, and rsd_init has not changed since either. The rsd_sched row is
+of commit 2c63c16 (the release RTL, with its core at 35 percent utilization, because at 40 percent global
+routing ended with 47 overflows): global routing passed, and detailed routing was stopped after 40 minutes,
+at 13 GB, in its third iteration. Every other row predates the repairs of the last two rounds. Of those,
+rsd_rq holds repaired logic (the read reserve of rsd_rq_alloc) that has not been laid out, while rsd_rmw,
+rsd_bank and the parts of rsd_axi are unchanged. rsd_rmw and rsd_bank were laid out before the fix that
+turns recovery and removal checks off at the floorplan step, where the unbuffered reset then kept the setup
+repair busy without changing the netlist.
 
 rsd_axi_rob and rsd_axi_wsplit are the only rows of commit 7c029fe. We ran them two at a time with three
 threads each (`make JOBS=3 pnr-<unit>`) on a machine shared with other builds, where each flow got about
@@ -224,8 +223,10 @@ Tests marked known in the test lists run in every CI run, and their failure does
   -151.6 ps) and rsd_rq (10,295 endpoints, -373 ps, on the RTL before its timing change) stop at the
   repair's buffer limit, even at half the instance count. Counting the launching flop's clock arrival in the
   unit SDC (a reference pin or a larger minimum delay) would ease a constraint, so it has not been done.
-  rsd_sched passed global routing (setup +230 ps, hold +11.1 ps) and its detailed routing was stopped
-  unfinished. rsd_axi_rob and rsd_axi_wsplit passed global routing on commit 7c029fe and their detailed
+  rsd_sched is listed after two attempts: on the release RTL at 35 percent utilization it passed global
+  routing (setup +133.9 ps at WC), and its detailed routing went from 31,367 violations to 12,412 in two
+  iterations and was stopped in the third at 13 GB, as in the earlier attempt, which stopped after 25
+  minutes. rsd_axi_rob and rsd_axi_wsplit passed global routing on commit 7c029fe and their detailed
   routing was stopped unfinished, and rsd_axi_aw_fifo has not been laid out. The hold slack at BC is 3 to 9
   ps on every part laid out, thin against the 10 ps repair margin.
 - rsd_axi_rob misses setup in its unit run by 316.7 ps at WC after global routing (297.8 ps after clock-tree
@@ -256,13 +257,21 @@ Tests marked known in the test lists run in every CI run, and their failure does
   the sum that gives S, which holds for the tREFI values tested (34 and 100 to 180 slots) and is not shown for
   every such setting. The device model checks debts against -8 to +8 and models neither the +15 ceiling nor
   the yield, so case_debt_past_limit turns its debt check off.
+- case_age_forced_chain and case_age_forced_chain_rfcab set the cap from the S of the age model, which the
+  forced-burst term raised, so on the RTL before that repair the entries do not turn urgent and both cases
+  pass there. With the cap set from the former S, case_age_forced_chain failed on that RTL (a write of bank 15
+  past the cap on seeds 1 to 3), and forced_burst of the rsd_sched bench and case_update_ctrl_urgent fail on it
+  as they stand. case_update_after_fallback passes on the RTL before the repair, because the repair there is
+  to the derivation and the PHY model's bound, not to the block.
 - Both programmed timing sets of the registers test give no age bound, because one chunk needs more than 30
   clocks of a read/write window there, so the age checker checks no wait of that test after its first traffic
   phase.
 - Four steps of S are argued in doc/interface.rst and not proven or tested on their own: the three clocks of
   pipeline lag in Q, the chunk count, the claim that a window with an extension completes two chunks of its
   direction, and the pace of a forced burst (T), which was worked from the refresh unit's pipeline and a small
-  model of it, not proven. A write that merges into an entry after an earlier entry's
+  model of it, not proven. H is counted from the bank's last ACT, which can go out a few clocks after the tick
+  that forces the bank, and no formal property states that an urgent ACT never reaches the row slot in a clock
+  of the other direction's mode. A write that merges into an entry after an earlier entry's
   auto-precharge closed its row can cost one more row opening than S counts, and under the closed policy a read
   whose last columns wait for a forwarding copy keeps its row open without auto-precharge.
 - During a self-refresh entry step 1 pays by REFab while more than 40 banks owe refresh. The 40 is fixed at
