@@ -233,15 +233,20 @@ module rsd_phy_model #(
     return (|phy_row_valid) || (|phy_col_valid);
   endfunction
 
-  function automatic void same_clock_rules(int pc);
-    int port0 = pc * RSD_NUM_SLOTS;
-    int port1 = port0 + 1;
-    int row_cmd = phy_row_cmd[pc*RSD_ROW_CMD_W+:RSD_ROW_CMD_W];
-    int row_bank = {
+  // Bank index (SID * 16 + BG * 4 + BA) of the row slot of a PC
+  function automatic int row_slot_bank(int pc);
+    return {
       phy_row_sid[pc*RSD_SID_W+:RSD_SID_W],
       phy_row_bg[pc*RSD_BG_W+:RSD_BG_W],
       phy_row_ba[pc*RSD_BA_W+:RSD_BA_W]
     };
+  endfunction
+
+  function automatic void same_clock_rules(int pc);
+    int port0 = pc * RSD_NUM_SLOTS;
+    int port1 = port0 + 1;
+    int row_cmd = phy_row_cmd[pc*RSD_ROW_CMD_W+:RSD_ROW_CMD_W];
+    int row_bank = row_slot_bank(pc);
     if (phy_col_valid[port0] && phy_col_valid[port1]) begin
       if (phy_col_write[port0] != phy_col_write[port1])
         rsd_tb_pkg::fail("phy", $sformatf("PC%0d slot 0 and slot 1 differ in direction", pc));
@@ -394,11 +399,7 @@ module rsd_phy_model #(
     while (refresh_log.size() != 0 && refresh_log[0].at < now - REFRESH_LOG_PS) void'(refresh_log.pop_front());
     for (int pc = 0; pc < RSD_NUM_PC; pc++) begin
       int cmd = phy_row_cmd[pc*RSD_ROW_CMD_W+:RSD_ROW_CMD_W];
-      int bank = {
-        phy_row_sid[pc*RSD_SID_W+:RSD_SID_W],
-        phy_row_bg[pc*RSD_BG_W+:RSD_BG_W],
-        phy_row_ba[pc*RSD_BA_W+:RSD_BA_W]
-      };
+      int bank = row_slot_bank(pc);
       if (!phy_row_valid[pc] || (cmd != RSD_CMD_REFPB && cmd != RSD_CMD_REFAB)) continue;
       refresh_log.push_back('{
           at: now,
@@ -481,6 +482,7 @@ module rsd_phy_model #(
     longint first_edge = longint'($time) - longint'(latency) * RSD_CLOCK_PS;
     longint first_clock = longint'(rsd_tb_pkg::cycle) - latency;
     int bound;
+    string terms;
     if (!update_bound_applies()) begin
       rsd_tb_pkg::note("phy", $sformatf(
                        "%s %0d clocks after clock %0d, not checked: timing registers outside the acknowledge bound's set",
@@ -491,6 +493,7 @@ module rsd_phy_model #(
       return;
     end
     bound = update_bound_since(first_edge);
+    terms = bound_terms_text(first_edge);
     if (latency > bound)
       rsd_tb_pkg::fail("phy", $sformatf(
                        "%s in clock %0d, %0d clocks after clock r = %0d, per-PC bound %0d: %s",
@@ -499,9 +502,7 @@ module rsd_phy_model #(
                        latency,
                        first_clock,
                        bound,
-                       bound_terms_text(
-                           first_edge
-                       )
+                       terms
                        ));
     if (latency <= bound && latency <= UPDATE_ACK_LIMIT)
       rsd_tb_pkg::note("phy", $sformatf(
@@ -510,9 +511,7 @@ module rsd_phy_model #(
                        latency,
                        first_clock,
                        bound,
-                       bound_terms_text(
-                           first_edge
-                       )
+                       terms
                        ));
     if (latency > UPDATE_ACK_LIMIT)
       rsd_tb_pkg::fail("phy", $sformatf(
@@ -522,9 +521,7 @@ module rsd_phy_model #(
                        latency,
                        first_clock,
                        UPDATE_ACK_LIMIT,
-                       bound_terms_text(
-                           first_edge
-                       )
+                       terms
                        ));
   endfunction
 
@@ -570,14 +567,9 @@ module rsd_phy_model #(
       end else if (!update_acked) begin
         update_wait++;
         for (int pc = 0; pc < RSD_NUM_PC; pc++)
-        if (phy_row_valid[pc] && phy_row_cmd[pc*RSD_ROW_CMD_W+:RSD_ROW_CMD_W] == RSD_CMD_REFPB) begin
-          int bank = {
-            phy_row_sid[pc*RSD_SID_W+:RSD_SID_W],
-            phy_row_bg[pc*RSD_BG_W+:RSD_BG_W],
-            phy_row_ba[pc*RSD_BA_W+:RSD_BA_W]
-          };
-          if (refresh_debt(pc, bank) < DEBT_FORCED) update_unforced[pc]++;
-        end
+        if (phy_row_valid[pc] && phy_row_cmd[pc*RSD_ROW_CMD_W+:RSD_ROW_CMD_W] == RSD_CMD_REFPB &&
+            refresh_debt(pc, row_slot_bank(pc)) < DEBT_FORCED)
+          update_unforced[pc]++;
         if (update_wait == UPDATE_ACK_LIMIT + 1 && update_bound_applies())
           rsd_tb_pkg::fail("phy", $sformatf(
                            "no phy_update_ack by clock %0d, %0d clocks after clock r = %0d, fixed bound %0d: %s",
