@@ -147,6 +147,16 @@ At most QUEUE_DEPTH minus that reserve hold AXI reads, so a read queue full of r
 writes still has entries for the RMW reads that release them. rsd_rmw grants those entries to the oldest unfilled partial write first, because a younger
 write's RMW read would wait behind the older write, which would then find no entry.
 
+The scheduler ranks reads by the age matrix of the read queue, so an RMW read must be allocated before every
+read accepted after its write. rsd_rq_alloc keeps AXI reads out while any write entry owes an RMW read (an
+unfilled partial column and no RMW read yet, settled or not), and never takes a read and a partial chunk in
+one clock. A partial chunk goes in only while an adder tree over the entries, plus one per free read entry and
+minus one per owing write, is above zero, so an owed RMW read always finds an entry and is taken about four
+clocks after its write. A read that has waited with an entry picked holds partial chunks off until it is
+taken. A flag of one clock is not enough, because read entries that free one at a time could each go to the
+RMW read of a new partial chunk while the read kept waiting. The RMW read copies its write's age after the same clock edge. A partial chunk never merges, because an
+entry made partial by a merge would wait for an RMW read ranked behind reads accepted after the entry.
+
 A write chunk merges only into an entry with no unfilled partial column, and an RMW read is only taken for an
 entry that has one, so the two never meet on one entry. The merge decision, which also selects the write
 buffer address, therefore does not wait for the RMW handshake, which settles late in the clock. For the same

@@ -432,3 +432,19 @@ Each was fixed in the RTL and the specification and has its own test.
      - The specification states it as part of "a column may issue". The case that showed it keeps its read
        banks below the forced level.
      - case_age_urgent_reset_cap (top level)
+   * - D26
+     - The read rank put read-merge-write reads ahead of every other read of equal urgency, and an RMW read was
+       allocated, with an age of its own, whenever an entry came free. An urgent RMW read that hit the open row
+       waited for an older write, which waited for an older read, which was held off the bank behind a read
+       miss whose PRE the RMW read's hit refused. The PC issued nothing until forced refresh, and a write
+       waited 20,148 counted clocks against a cap of 2,580. The same cycle formed through a read accepted a
+       few clocks after a partial write, and through a partial chunk merged into an older whole entry.
+     - high
+     - Entries rank by urgency, then age. An RMW read is allocated before every read accepted after its write
+       and counts its write's wait. No read enters while a write owes its RMW read, a partial chunk enters only
+       while a read entry is free for its RMW read and never in the clock of a read, and a partial chunk never
+       merges. Every rule that holds an entry back then points at an entry accepted earlier.
+     - case_age_rmw_rank, case_age_rmw_rank_late, case_age_rmw_rank_merged, case_age_rmw_gap,
+       case_age_rmw_merge_reads (top level, both sizes), case_age_rmw_gap_next, case_age_rmw_merge_writes,
+       age_partial (top level), rmw_first, partial_stream, read_stream and random_reserve of the rsd_rq unit
+       bench, urgent_rmw_order of the rsd_sched unit bench, the sched_pre proof

@@ -455,6 +455,14 @@ with the rules below, and each rule marked as required fails its model when take
 - An RMW read takes its write's place in the order (required). It copies that write's WAW bits, forwards only
   from the youngest older write when that write is whole, and never waits on its own write or a younger one.
   It is not in the reorder list, and its entry is freed when its data has been merged into the write.
+- An RMW read is allocated before every read chunk accepted after its write, and it starts with the age of
+  its write entry. A write chunk with a partial column never merges, so an entry has partial columns only
+  from its allocation. No read chunk enters the queue while a write entry has an unfilled partial column and
+  no RMW read, and a read chunk and a write chunk with a partial column never enter in the same clock. A write chunk with a partial column enters only while more read entries are
+  free than write entries wait for their RMW read, so an RMW read never waits for an entry. Once a read chunk
+  has waited with a read entry free for it, no write chunk with a partial column enters until that read
+  chunk is taken. Otherwise a write chunk with a partial column for which a write entry is free goes ahead
+  of a read chunk offered in the same clock.
 - RMW read entries are granted to the oldest partial write without an RMW read first (required). Any other
   order deadlocks with two partial writes to one column at a reserve of one, or three at a reserve of two. An
   RMW read takes a reserved entry first, and an AXI read never takes a reserved entry.
@@ -471,15 +479,20 @@ A write column with missing strobes needs the old data, because HBM3 has no writ
 reads the column into a read entry, merges the new bytes, and writes the whole column back. This is atomic
 against every later access to the column. RMW read entries are granted to the oldest unfilled partial write
 first, and at least one read entry stays reserved for them. RMW_RESERVE sets how many, up to QUEUE_DEPTH - 1,
-because one read entry is always left to AXI reads.
+because one read entry is always left to AXI reads. A read chunk offered after a partial write chunk waits
+until that write's RMW read has its entry, which takes a few clocks, so that the RMW read ranks ahead of it.
 
 Scheduling
 ----------
 
 Each PC issues its column commands in one direction at a time. In read mode it issues only RD and in write
 mode only WR, so the direction of the column commands on the port shows the mode. Within a mode the column
-slots serve row hits. Entries are ranked by urgency, then read-merge-write reads, then age, and this rank is
-what "older" means below.
+slots serve row hits. Entries are ranked by urgency, then age, and this rank is what "older" means below.
+Taking an RMW read as accepted with its write, a column waits only for entries accepted before its own, and
+within a direction the rank is the order of acceptance, because an RMW read is allocated before every read
+accepted after its write. An entry's age never falls below that of an entry accepted after it, so an urgent
+entry waits only for urgent entries (the RMW read of an urgent write from the second clock after its
+allocation).
 
 Read/write mode
 ~~~~~~~~~~~~~~~
@@ -563,8 +576,9 @@ quiet, and so do the clocks in which a PC waits for its SRE. The service time be
 Urgency
 ~~~~~~~
 
-An entry turns urgent when its wait reaches AGE_CAP minus the service time S. Urgent entries of one direction
-are served oldest first, ahead of everything but a forced refresh:
+An entry turns urgent when its wait reaches AGE_CAP minus the service time S. An RMW read counts the wait of
+its write, so the two turn urgent together. Urgent entries of one direction are served oldest first, ahead of
+everything but a forced refresh:
 
 - the oldest urgent entry that needs an ACT gets the row slot three clocks after a queue state in which its
   bank is closed and past its own timers, when the ACT is legal in the clock before and no forced refresh waits then;
@@ -585,7 +599,11 @@ are served oldest first, ahead of everything but a forced refresh:
 
 In the first two rules and the refresh rule an entry is urgent with a column that may issue, and oldest means
 first in rank among such entries of its direction (for the row hit, among those that hit their row and have a
-column that is not on the port). Older in the precharge rules means earlier in rank. When both directions
+column that is not on the port). Older in the precharge rules means earlier in rank, and a column still to
+issue includes one that waits for a hazard or a fill. Each precharge or column rule holds an entry back
+either for an entry accepted before it or for a column that may issue, and a column waits only for entries
+accepted before its own (see scheduling). The earliest waiting entry is therefore never held back by
+another queued entry, and the rules cannot wait on one another in a cycle. When both directions
 have an urgent entry with a column that may issue, the ACT rule applies to the direction of the mode in the
 next clock. An urgent ACT never reaches the row slot in a clock of the other direction's mode while the queue
 state that set that mode has an urgent entry of the other direction with a column that may issue. A row opened
@@ -633,10 +651,18 @@ S = R + A + n F, with n the smallest count from 1 to 32 for which R + A + n F < 
 
 The terms come from these steps:
 
-- The entries ranked ahead of the urgent entry are fixed once it turns urgent, because later entries turn
-  urgent later. Each of them is served while it is the oldest of its direction. No entry of its direction
-  closes the row of the oldest, younger urgent entries keep their columns off its bank while it waits for a
-  PRE, and an entry whose row it closes is counted in its own turn, so every chunk is counted once.
+- The entries ranked ahead of the urgent entry are fixed once it turns urgent, because urgent entries rank
+  by allocation and an entry allocated later never ranks ahead of it again. Each of them is served while it
+  is the oldest of its direction, and the oldest waits only for columns of entries accepted before it, which
+  are of the other direction. No urgent entry of its direction closes the row of the oldest, younger urgent
+  entries keep their columns off its bank while it waits for a PRE, and an entry whose row it closes is
+  counted in its own turn, so every chunk is counted once. A non-urgent miss may close the row of an urgent
+  entry whose columns wait for the other direction, which costs that entry no more than the row cycle that
+  S charges every chunk.
+- An RMW read ranks behind only reads accepted before its write, and a write chunk with a partial column
+  enters only while a read entry is free for its RMW read. The reads that the entry and the writes ranked
+  ahead of it wait for, their RMW reads included, are therefore among at most D read chunks, so neither
+  direction has more than D chunks to serve before the entry.
 - Each of the at most D chunks of the entry's direction, its own included, costs one row cycle of each
   direction with their turnarounds while the two directions are served in turn. When both directions hold
   urgent entries it costs one window of each direction instead. A chunk whose ACT goes out in a window ends

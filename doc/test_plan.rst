@@ -36,14 +36,20 @@ Age cap                         random, update_phy, update_ctrl, refresh_forced_
                                 case_age_refresh_spacing_open, case_age_urgent_reset_cap,
                                 case_age_urgent_raised_cap, case_age_reset_bound, case_age_forced_chain,
                                 case_age_forced_chain_rfcab, case_age_window_served,
-                                case_age_window_long_trcd and the age checker
+                                case_age_window_long_trcd, case_age_rmw_rank,
+                                case_age_rmw_rank_late, case_age_rmw_rank_merged and the age
+                                checker
 Read/write mode and watermarks  case_mode_no_urgency, case_mode_watermark_full_reads,
                                 case_mode_write_drain, case_mode_row_order, case_age_window_served,
                                 case_age_window_long_trcd
 Forwarding and merging          raw_order, o2, o3, case_model_o2, case_model_two_copies, case_model_o3
 Read-merge-write                partial, case_model_o1, case_model_rmw_order, case_rmw_reserve_chain,
-                                case_partial_vs_read, case_rmw_reserve_full
+                                case_partial_vs_read, case_rmw_reserve_full, case_age_rmw_rank,
+                                case_age_rmw_rank_late, case_age_rmw_rank_merged, case_age_rmw_gap,
+                                case_age_rmw_gap_next, case_age_rmw_merge_writes,
+                                case_age_rmw_merge_reads
 Stale scheduler candidates      case_model_stale
+Partial writes under load       age_partial, fair_reads, fair_partials
 Refresh and temperature rate    refresh_hot, refresh_step, refresh_forced_hit, case_refresh_hit_stream,
                                 case_refresh_forced_pre, case_refresh_open_banks, case_debt_past_limit,
                                 case_temp_low_threshold, case_age_forced_chain, case_age_forced_chain_rfcab
@@ -294,9 +300,80 @@ writes and narrow sizes. The first two hold the age cap to settings at which the
   is above 30 and F above I, so the registers give no bound, and every request must complete. The age
   checker compares ERROR.AGE_BOUND with its own decision on every ERROR read.
 
+The three age_rmw_rank cases (both sizes) release urgent reads and a read-merge-write read of one bank
+together. Every timing register keeps its reset value, the open policy runs with IDLE_CLOSE 0 and AGE_CAP
+equals S, so every entry is urgent from its acceptance and the registers give a bound. About 3,000 idle clocks
+after READY at 50 C let refresh pull the banks in, and a read then opens row 17,333 (A) of PC1 bank 3. During
+a PHY update of about 160 clocks we queue, 6 clocks apart, a read of column 7 of row 18,065 (a row miss), a
+read of column 7 of row A and two 32-byte writes with partial strobes to that column. When the update ends,
+the second write's read-merge-write read, the row miss and the row hit are urgent at once. Both WRs of the
+column must reach the port within S + 300 clocks of the writes (``within``), the age checker holds every wait
+to the cap, and ERROR must read clear.
+
+- case_age_rmw_rank sends the requests as above.
+- case_age_rmw_rank_late sets RMW_RESERVE to 1 and queues QUEUE_DEPTH - 3 reads to rows of their own in PC1
+  bank 9 ahead of the two reads, so every entry that an AXI read may take is in use. The first write's
+  read-merge-write read takes the reserved entry, and the second one gets an entry only after the release,
+  as the bank 9 reads drain one row cycle at a time. A read of the column queued after the second write
+  waits for an entry beside it.
+- case_age_rmw_rank_merged replaces the second write by a whole write to column 6 of row A and a partial
+  write to column 7 of the same chunk, and requires MERGES of PC1 to stay at zero, because a chunk with a
+  partial column never merges.
+
+Four more cases queue, during a PHY update with the same settings, the shapes in which a read-merge-write read
+could rank behind an entry that waits for it:
+
+- case_age_rmw_gap and case_age_rmw_gap_next queue a partial write to column 7 of row A, then, two or three
+  clocks later, a read of that column and a read miss of row 18,100. The RMW read must be allocated before
+  both reads.
+- case_age_rmw_merge_writes queues only writes: a whole write to chunk 2 of row A, a whole write that
+  misses, two partial writes to column 7 of row A, a partial write to row 18,100 and a partial chunk to chunk
+  2 of row A. case_age_rmw_merge_reads puts a read of the partial write's column and a read miss between the
+  whole write and the partial chunk. In both the partial chunk must take an entry of its own (MERGES of PC1
+  stays at zero), and every write must reach the port within S + 300 clocks.
+
 case_tras_short programs tRAS to 0, 1 and 2 slots under each row policy in turn and sends about 200 reads of
 32 bytes, then reads mixed with writes, to two rows of each of two banks, at most 40 outstanding. Every
 request must be answered, and a request left without an answer ends the run at the line's watchdog.
+
+Partial writes under load
+-------------------------
+
+Three tests of dv/tests/tests.list load read-merge-write at the age bound and at the queue ports.
+
+=============== =========================================== ==================================================
+Test            Stimulus                                    Checks
+=============== =========================================== ==================================================
+age_partial     Open policy, IDLE_CLOSE 0 and AGE_CAP 0 to  No wait at the cap (age checker), ERROR.AGE_CAP,
+                20 clocks above the S of the age model, so  DEBT_LIMIT and UPDATE_LONG clear, at least one RMW
+                every entry turns urgent almost at once.    read and one merge counted, data
+                Reads and 32-byte writes on 1 to 3 columns
+                of 2 to 4 rows in each of 2 or 3 banks per
+                PC: 40% column reads, 10% chunk reads, 30%
+                partial column writes, 10% whole column
+                writes and 10% whole chunk writes, in 60
+                bursts with idle gaps of up to 4,000 clocks
+                and PHY updates of 10 to 300 clocks
+fair_reads      Partial column writes stream to two rows    Every read's last R beat within 200 clocks of its
+                of each bank of groups 0 and 1 of PC0,      AR, half the reads or more meet QUEUE_DEPTH or
+                with four waiting at the master, while 160  more writes without B at their AR, ERROR clear,
+                single reads go to groups 2 and 3 of PC0,   data
+                RMW_RESERVE 2 and then 1
+fair_partials   Reads of 32 and 128 bytes stream to two     Every B within 200 clocks of its AW, half the
+                rows of each bank of groups 0 and 1 of      rounds or more meet twice QUEUE_DEPTH or more
+                PC0, with eight waiting at the master,      open reads, the RMW read of every write on the
+                while 120 rounds send one partial column    port, ERROR clear, data
+                write to groups 2 and 3 of PC0, then two
+                in the last third, RMW_RESERVE 2, 1 and 2
+=============== =========================================== ==================================================
+
+The port does not show when a read chunk enters its PC queue, so fair_reads times each read to its last R
+beat, which adds its service, and it prints the worst wait to the read's first RD on the PHY port as well. A
+write's B follows the acceptance of its chunk, so fair_partials times the acceptance itself. For the same
+reason a write without B still waits at the queue port, while an open read can sit in the queue, so the
+tests count QUEUE_DEPTH writes without B, or twice QUEUE_DEPTH open reads, as a full port. Each round of
+fair_partials waits for the RMW reads of its writes on the PHY port before the next, so the next write finds
+a read entry free and waits for the queue port alone.
 
 Checkers and monitors in every top-level run
 --------------------------------------------
@@ -436,7 +513,14 @@ PHY model   the ack bound of a request 20 clocks after a REFab (the rest of its 
             programmed longer than in the default set
 rsd_rq      age_hold and age_count (urgency and the age-cap error against the bench's own count),
             reserve_depth and reserve_max (RMW_RESERVE at QUEUE_DEPTH and at the widest value of the
-            port: AXI reads keep flowing beside partial writes and never hold more than one entry)
+            port: AXI reads keep flowing beside partial writes and never hold more than one entry),
+            rmw_first (every read accepted after a partial write is allocated after its RMW read, the
+            age matrix ranks the RMW read older, and it turns urgent in the clock its write does),
+            partial_stream (a read offered beside a stream of partial writes is taken within 20
+            clocks), read_stream (a partial write offered beside a read every clock is taken within 37
+            clocks), random_reserve (random traffic with a reserve of 1 and a slow drain: free read
+            entries never fall below the RMW reads owed), o1 (a read offered behind a partial write
+            is held until that write's RMW read is allocated)
 =========== ======================================================================================
 
 Formal proofs
@@ -569,7 +653,6 @@ Cover point                     Module       Hit when
 ``reset_full_queue``            rsd_rq       Reset arrives after a queue had no free entry for 16 clocks
 ``partial_write_on_read``       rsd_rq       A partial write chunk arrives for a column a queued read has not read
 ``rmw_start``                   rsd_rmw      A read-merge-write read is allocated
-``rmw_waits_for_entry``         rsd_rmw      A partial write waits for a read entry
 ``rmw_merge_copy``              rsd_rmw      Read data is merged into its write entry
 ``decode_error``                rsd_axi      A burst to an unmapped stack ID
 ``read_limit``                  rsd_axi      An AR waits with 128 reads outstanding

@@ -232,7 +232,6 @@ module rsd_pc #(
   wire [QUEUE_DEPTH-1:0] rq_rd_hit;
   wire [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rq_rd_older;
   wire [QUEUE_DEPTH-1:0] rq_rd_urgent;
-  wire [QUEUE_DEPTH-1:0] rq_rd_rmw;
   wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rq_wr_pend;
   wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rq_wr_issue;
   wire [QUEUE_DEPTH*RSD_BANK_W-1:0] rq_wr_bank;
@@ -427,7 +426,6 @@ module rsd_pc #(
       .rq_rd_hit       (rq_rd_hit),
       .rq_rd_older     (rq_rd_older),
       .rq_rd_urgent    (rq_rd_urgent),
-      .rq_rd_rmw       (rq_rd_rmw),
       .rq_wr_pend      (rq_wr_pend),
       .rq_wr_issue     (rq_wr_issue),
       .rq_wr_bank      (rq_wr_bank),
@@ -546,7 +544,6 @@ module rsd_pc #(
       .rq_rd_hit         (rq_rd_hit),
       .rq_rd_older       (rq_rd_older),
       .rq_rd_urgent      (rq_rd_urgent),
-      .rq_rd_rmw         (rq_rd_rmw),
       .rq_wr_pend        (sched_wr_pend),
       .rq_wr_issue       (sched_wr_issue),
       .rq_wr_bank        (rq_wr_bank),

@@ -51,7 +51,6 @@ module rsd_rq #(
     rq_rd_hit,
     rq_rd_older,
     rq_rd_urgent,
-    rq_rd_rmw,
     rq_wr_pend,
     rq_wr_issue,
     rq_wr_bank,
@@ -146,7 +145,6 @@ module rsd_rq #(
   output wire [QUEUE_DEPTH-1:0] rq_rd_hit;
   output wire [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rq_rd_older;  // [i*QUEUE_DEPTH+j]: j older than i
   output wire [QUEUE_DEPTH-1:0] rq_rd_urgent;
-  output wire [QUEUE_DEPTH-1:0] rq_rd_rmw;
   output wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rq_wr_pend;
   output wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rq_wr_issue;
   output wire [QUEUE_DEPTH*RSD_BANK_W-1:0] rq_wr_bank;
@@ -225,6 +223,9 @@ module rsd_rq #(
   wire [COLS-1:0] fill_mask;
   wire [QUEUE_DEPTH-1:0] rd_valid;
   wire [QUEUE_DEPTH-1:0] wr_valid;
+  wire [QUEUE_DEPTH-1:0] wr_owe;
+  wire [COLS-1:0] axi_wr_whole;
+  wire axi_wr_partial;
 
   rsd_rq_alloc #(
       .QUEUE_DEPTH(QUEUE_DEPTH)
@@ -233,9 +234,11 @@ module rsd_rq #(
       .rst_n(rst_n),
       .rd_valid(rd_valid),
       .wr_valid(wr_valid),
+      .wr_owe(wr_owe),
       .cfg_rmw_reserve(cfg_rmw_reserve),
       .axi_rd_valid(axi_rd_valid),
       .axi_wr_valid(axi_wr_valid),
+      .axi_wr_partial(axi_wr_partial),
       .wr_merge(wr_merge),
       .wr_block(fill_valid),
       .rmw_alloc_valid(rmw_alloc_valid),
@@ -252,14 +255,14 @@ module rsd_rq #(
   );
 
   // WHOLE COLUMNS OF THE WRITE CHUNK
-  wire [COLS-1:0] axi_wr_whole;
-
   genvar column;
   generate
     for (column = 0; column < COLS; column = column + 1) begin : g_whole
       assign axi_wr_whole[column] = &axi_wr_strb[column*RSD_COL_BYTES+:RSD_COL_BYTES];
     end
   endgenerate
+
+  assign axi_wr_partial = |(axi_wr_mask & ~axi_wr_whole);
 
   // WRITE ENTRIES
   wire [QUEUE_DEPTH*RSD_BANK_W-1:0] wr_bank;
@@ -295,6 +298,7 @@ module rsd_rq #(
       .axi_wr_chunk(axi_wr_chunk),
       .axi_wr_mask(axi_wr_mask),
       .axi_wr_whole(axi_wr_whole),
+      .axi_wr_partial(axi_wr_partial),
       .wr_ready(rq_wr_ready),
       .wr_take(wr_take),
       .wr_entry(wr_entry),
@@ -320,6 +324,7 @@ module rsd_rq #(
       .pend(wr_pend),
       .whole(wr_whole),
       .part(rq_wr_part),
+      .owe(wr_owe),
       .free(wr_free)
   );
 
@@ -625,10 +630,19 @@ module rsd_rq #(
   );
 
   // AGE
+  // An RMW read starts with the age its write holds after the same clock edge, so it turns urgent
+  // and reaches the cap with its write. AXI chunks start at zero.
   reg [QUEUE_DEPTH-1:0] rd_active;
   reg [QUEUE_DEPTH-1:0] wr_active;
   wire rd_age_err;
   wire wr_age_err;
+  wire [QUEUE_DEPTH*RSD_AGE_W-1:0] wr_age_next;
+  wire [RSD_AGE_W-1:0] rmw_age;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [QUEUE_DEPTH*RSD_AGE_W-1:0] rd_age_next;  // only write ages are copied
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rmw_age = wr_age_next[rmw_alloc_wentry*RSD_AGE_W+:RSD_AGE_W];
 
   always @(*) begin
     for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
@@ -645,6 +659,7 @@ module rsd_rq #(
       .rst_n(rst_n),
       .alloc_valid({rmw_take, rd_take}),
       .alloc_entry({rq_rmw_rentry, rq_rd_entry}),
+      .alloc_age({rmw_age, {RSD_AGE_W{1'b0}}}),
       .free(rd_free),
       .valid(rd_valid),
       .active(rd_active),
@@ -652,6 +667,7 @@ module rsd_rq #(
       .cfg_urgent_age(cfg_urgent_age),
       .cfg_age_cap(cfg_age_cap),
       .older(rq_rd_older),
+      .age_next(rd_age_next),
       .urgent(rq_rd_urgent),
       .age_err(rd_age_err)
   );
@@ -664,6 +680,7 @@ module rsd_rq #(
       .rst_n(rst_n),
       .alloc_valid(wr_take),
       .alloc_entry(wr_entry),
+      .alloc_age({RSD_AGE_W{1'b0}}),
       .free(wr_free),
       .valid(wr_valid),
       .active(wr_active),
@@ -671,6 +688,7 @@ module rsd_rq #(
       .cfg_urgent_age(cfg_urgent_age),
       .cfg_age_cap(cfg_age_cap),
       .older(wr_older),
+      .age_next(wr_age_next),
       .urgent(rq_wr_urgent),
       .age_err(wr_age_err)
   );
@@ -708,7 +726,6 @@ module rsd_rq #(
   assign rq_rd_row = rd_row;
   assign rq_rd_chunk = rd_chunk;
   assign rq_rd_hit = rd_hit & rd_valid;
-  assign rq_rd_rmw = rd_rmw & rd_valid;
   assign rq_wr_pend = wr_pend_out;
   assign rq_wr_issue = wr_issue_out;
   assign rq_wr_bank = wr_bank;

@@ -7,6 +7,7 @@ module rsd_rq_age #(
     rst_n,
     alloc_valid,
     alloc_entry,
+    alloc_age,
     free,
     valid,
     active,
@@ -14,6 +15,7 @@ module rsd_rq_age #(
     cfg_urgent_age,
     cfg_age_cap,
     older,
+    age_next,
     urgent,
     age_err
 );
@@ -29,6 +31,7 @@ module rsd_rq_age #(
   // Of two allocations in one clock, the lower lane is the older.
   input wire [LANES-1:0] alloc_valid;
   input wire [LANES*ENTRY_W-1:0] alloc_entry;
+  input wire [LANES*RSD_AGE_W-1:0] alloc_age;  // age an entry starts with
   input wire [QUEUE_DEPTH-1:0] free;
   input wire [QUEUE_DEPTH-1:0] valid;
   input wire [QUEUE_DEPTH-1:0] active;  // entry still waits for a column command
@@ -39,23 +42,28 @@ module rsd_rq_age #(
   input wire [RSD_AGE_W-1:0] cfg_age_cap;
 
   output wire [QUEUE_DEPTH*QUEUE_DEPTH-1:0] older;  // [i*QUEUE_DEPTH+j]: j older than i
+  output wire [QUEUE_DEPTH*RSD_AGE_W-1:0] age_next;  // ages after this clock edge
   output wire [QUEUE_DEPTH-1:0] urgent;
   output wire age_err;
 
   // ALLOCATION DECODE
   reg [QUEUE_DEPTH-1:0] alloc_onehot;
   reg [QUEUE_DEPTH*LANES-1:0] alloc_lane;  // [entry*LANES+lane]
+  reg [QUEUE_DEPTH*RSD_AGE_W-1:0] start_age;
   integer lane;
   integer entry;
 
   always @(*) begin
     alloc_onehot = {QUEUE_DEPTH{1'b0}};
     alloc_lane   = {QUEUE_DEPTH * LANES{1'b0}};
+    start_age    = {QUEUE_DEPTH * RSD_AGE_W{1'b0}};
     for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
       for (lane = 0; lane < LANES; lane = lane + 1) begin
         if (alloc_valid[lane] && (alloc_entry[lane*ENTRY_W+:ENTRY_W] == entry[ENTRY_W-1:0])) begin
           alloc_onehot[entry] = 1'b1;
           alloc_lane[entry*LANES+lane] = 1'b1;
+          start_age[entry*RSD_AGE_W+:RSD_AGE_W] = start_age[entry*RSD_AGE_W+:RSD_AGE_W] |
+              alloc_age[lane*RSD_AGE_W+:RSD_AGE_W];
         end
       end
     end
@@ -109,10 +117,22 @@ module rsd_rq_age #(
 
   // AGE COUNTERS
   reg [QUEUE_DEPTH*RSD_AGE_W-1:0] age_q;
+  reg [QUEUE_DEPTH*RSD_AGE_W-1:0] age_d;
   reg [QUEUE_DEPTH-1:0] urgent_q;
   reg [QUEUE_DEPTH-1:0] over_cap_q;
   reg age_err_q;
   wire [RSD_AGE_W-1:0] age_max = {RSD_AGE_W{1'b1}};
+
+  always @(*) begin
+    for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
+      age_d[entry*RSD_AGE_W+:RSD_AGE_W] = age_q[entry*RSD_AGE_W+:RSD_AGE_W];
+      if (alloc_onehot[entry]) begin
+        age_d[entry*RSD_AGE_W+:RSD_AGE_W] = start_age[entry*RSD_AGE_W+:RSD_AGE_W];
+      end else if (valid[entry] && !hold && (age_q[entry*RSD_AGE_W+:RSD_AGE_W] != age_max)) begin
+        age_d[entry*RSD_AGE_W+:RSD_AGE_W] = age_q[entry*RSD_AGE_W+:RSD_AGE_W] + 1'b1;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -121,12 +141,8 @@ module rsd_rq_age #(
       over_cap_q <= {QUEUE_DEPTH{1'b0}};
       age_err_q <= 1'b0;
     end else begin
+      age_q <= age_d;
       for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
-        if (alloc_onehot[entry]) begin
-          age_q[entry*RSD_AGE_W+:RSD_AGE_W] <= {RSD_AGE_W{1'b0}};
-        end else if (valid[entry] && !hold && (age_q[entry*RSD_AGE_W+:RSD_AGE_W] != age_max)) begin
-          age_q[entry*RSD_AGE_W+:RSD_AGE_W] <= age_q[entry*RSD_AGE_W+:RSD_AGE_W] + 1'b1;
-        end
         urgent_q[entry] <= valid[entry] && !free[entry] && !alloc_onehot[entry] &&
             (age_q[entry*RSD_AGE_W+:RSD_AGE_W] >= cfg_urgent_age);
         over_cap_q[entry] <= valid[entry] && active[entry] && !alloc_onehot[entry] &&
@@ -136,7 +152,8 @@ module rsd_rq_age #(
     end
   end
 
-  assign urgent  = urgent_q;
-  assign age_err = age_err_q;
+  assign age_next = age_d;
+  assign urgent   = urgent_q;
+  assign age_err  = age_err_q;
 
 endmodule

@@ -6,9 +6,11 @@ module rsd_rq_alloc #(
     rst_n,
     rd_valid,
     wr_valid,
+    wr_owe,
     cfg_rmw_reserve,
     axi_rd_valid,
     axi_wr_valid,
+    axi_wr_partial,
     wr_merge,
     wr_block,
     rmw_alloc_valid,
@@ -34,11 +36,13 @@ module rsd_rq_alloc #(
   // ENTRY OCCUPANCY
   input wire [QUEUE_DEPTH-1:0] rd_valid;
   input wire [QUEUE_DEPTH-1:0] wr_valid;
+  input wire [QUEUE_DEPTH-1:0] wr_owe;  // write entries that still owe an RMW read
   input wire [ENTRY_W:0] cfg_rmw_reserve;
 
   // REQUESTS
   input wire axi_rd_valid;
   input wire axi_wr_valid;
+  input wire axi_wr_partial;  // the write chunk has a column with missing strobes
   input wire wr_merge;  // the write chunk merges and takes no entry
   input wire wr_block;  // write buffer write port taken by an RMW fill
   input wire rmw_alloc_valid;
@@ -176,15 +180,78 @@ module rsd_rq_alloc #(
     end
   end
 
+  // RESERVE FOR OWED RMW READS
+  // Each leaf adds one for a free read entry and takes one away for a write entry that owes an RMW
+  // read, so the root is the number of free read entries less the RMW reads owed.
+  localparam integer MARGIN_W = ENTRY_W + 2;
+  localparam integer NODES = 2 * QUEUE_DEPTH - 1;
+
+  genvar node;
+  generate
+    for (node = 0; node < NODES; node = node + 1) begin : g_margin
+      wire [MARGIN_W-1:0] sum;
+      if (node >= QUEUE_DEPTH - 1) begin : g_leaf
+        assign sum = {{(MARGIN_W - 1) {1'b0}}, !rd_valid[node-(QUEUE_DEPTH-1)]} -
+            {{(MARGIN_W - 1) {1'b0}}, wr_owe[node-(QUEUE_DEPTH-1)]};
+      end else begin : g_pair
+        assign sum = g_margin[2*node+1].sum + g_margin[2*node+2].sum;
+      end
+    end
+  endgenerate
+
+  // The room is registered, because the adder tree in front of the AXI write ready missed the clock. It is
+  // formed from this clock's margin less the read or partial chunk taken in it. Entries freed in the clock
+  // are left out, so the room never stands for more free entries than the next clock has.
+  wire [MARGIN_W-1:0] reserve_margin = g_margin[0].sum;
+  wire [MARGIN_W-1:0] margin_after;
+  wire partial_take;
+  reg reserve_room_q;
+
+  assign partial_take = wr_take && axi_wr_partial;
+  assign margin_after = reserve_margin - {{(MARGIN_W - 1) {1'b0}}, rd_take} -
+      {{(MARGIN_W - 1) {1'b0}}, partial_take};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_room_q <= 1'b1;
+    end else begin
+      reserve_room_q <= !margin_after[MARGIN_W-1] && (margin_after != {MARGIN_W{1'b0}});
+    end
+  end
+
+  wire rmw_owed = |wr_owe;
+
+  // READ WAIT FLAG
+  // Set once an offered read with a picked entry is not taken, and held until a read is taken.
+  reg  read_waited_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_waited_q <= 1'b0;
+    end else begin
+      read_waited_q <= axi_rd_valid && !rd_take && (read_waited_q || rd_pick_valid_q);
+    end
+  end
+
   // HANDSHAKES
-  // An AXI read and an RMW read that picked the same entry go to the AXI read,
-  // so no AXI ready depends on rsd_rmw.
-  assign rq_rd_ready = rd_pick_valid_q;
+  // The age matrix ranks reads, so an RMW read must be allocated ahead of every read accepted after
+  // the chunk that made its column partial. Reads are held while any write entry owes an RMW read,
+  // and never go in the clock of a partial chunk. A read that has already waited goes ahead of
+  // partial chunks, and any other read gives its clock to one that a write entry is picked for. A
+  // partial chunk also needs more free read entries than RMW reads owed, so every owed RMW read finds
+  // an entry.
+  wire partial_write_ok = reserve_room_q && !(read_waited_q && axi_rd_valid);
+  wire read_yields = axi_wr_valid && axi_wr_partial && wr_pick_valid_q && reserve_room_q && !read_waited_q;
+
+  assign rq_rd_ready = rd_pick_valid_q && !rmw_owed && !read_yields;
   assign rq_rd_entry = rd_pick_q;
-  assign rq_rmw_ready = rmw_pick_valid_q && rmw_target_ok && !(rd_pick_valid_q && (rd_pick_q == rmw_pick_q));
-  assign rq_rmw_rentry = rmw_pick_q;
-  assign rq_wr_ready = wr_pick_valid_q && !wr_block;
+  assign rq_wr_ready = wr_pick_valid_q && !wr_block && (!axi_wr_partial || partial_write_ok);
   assign wr_entry = wr_pick_q;
+
+  // An RMW read gives way only to an AXI read taken on the same entry, which cannot happen while one
+  // is owed. A held AXI read must not block it.
+  assign rq_rmw_ready = rmw_pick_valid_q && rmw_target_ok && !(rd_take && (rd_pick_q == rmw_pick_q));
+  assign rq_rmw_rentry = rmw_pick_q;
 
   assign rd_take = axi_rd_valid && rq_rd_ready;
   assign rmw_take = rmw_alloc_valid && rq_rmw_ready;

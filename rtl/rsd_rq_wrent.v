@@ -12,6 +12,7 @@ module rsd_rq_wrent #(
     axi_wr_chunk,
     axi_wr_mask,
     axi_wr_whole,
+    axi_wr_partial,
     wr_ready,
     wr_take,
     wr_entry,
@@ -37,6 +38,7 @@ module rsd_rq_wrent #(
     pend,
     whole,
     part,
+    owe,
     free
 );
 
@@ -56,6 +58,7 @@ module rsd_rq_wrent #(
   input wire [RSD_CHUNK_W-1:0] axi_wr_chunk;
   input wire [COLS-1:0] axi_wr_mask;
   input wire [COLS-1:0] axi_wr_whole;  // columns with all strobes set
+  input wire axi_wr_partial;  // a column of the chunk misses strobes
   input wire wr_ready;
   input wire wr_take;
   input wire [ENTRY_W-1:0] wr_entry;
@@ -88,6 +91,7 @@ module rsd_rq_wrent #(
   output wire [QUEUE_DEPTH*COLS-1:0] pend;
   output wire [QUEUE_DEPTH*COLS-1:0] whole;
   output wire [QUEUE_DEPTH-1:0] part;
+  output wire [QUEUE_DEPTH-1:0] owe;  // unfilled partial column and no RMW read yet, settled or not
   output wire [QUEUE_DEPTH-1:0] free;
 
   reg [QUEUE_DEPTH-1:0] valid_q;
@@ -106,7 +110,9 @@ module rsd_rq_wrent #(
   // Only the youngest write of a chunk is a candidate. A tail or close event of
   // this clock already rules an entry out. An entry with an unfilled partial
   // column takes no merge. RMW reads are taken only for such entries, so the
-  // merge never waits for the RMW handshake of the same clock.
+  // merge never waits for the RMW handshake of the same clock. A chunk with a
+  // partial column takes an entry of its own, because an entry made partial by a
+  // merge would wait for an RMW read ranked behind reads accepted after the entry.
   reg [QUEUE_DEPTH-1:0] merge_vector;
   reg [ENTRY_W-1:0] merge_index;
   reg [QUEUE_DEPTH-1:0] partial;
@@ -118,7 +124,7 @@ module rsd_rq_wrent #(
     for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
       partial[entry] = |(pend_q[entry*COLS+:COLS] & ~whole_q[entry*COLS+:COLS]);
       merge_vector[entry] = valid_q[entry] && tail_q[entry] && !closed_q[entry] && !rmw_open_q[entry] &&
-          !issued_q[entry] && !partial[entry] && !tail_clear[entry] && !close[entry] &&
+          !issued_q[entry] && !partial[entry] && !axi_wr_partial && !tail_clear[entry] && !close[entry] &&
           !(|issue[entry*COLS+:COLS]) &&
           (bank_q[entry*RSD_BANK_W+:RSD_BANK_W] == axi_wr_bank) && (row_q[entry*ROW_W+:ROW_W] == axi_wr_row) &&
           (chunk_q[entry*RSD_CHUNK_W+:RSD_CHUNK_W] == axi_wr_chunk);
@@ -238,6 +244,7 @@ module rsd_rq_wrent #(
     for (index = 0; index < QUEUE_DEPTH; index = index + 1) begin : g_part
       assign part[index] = valid_q[index] && settled[index] && !rmw_open_q[index] &&
           (|(pend_q[index*COLS+:COLS] & ~whole_q[index*COLS+:COLS]));
+      assign owe[index] = valid_q[index] && !rmw_open_q[index] && partial[index];
     end
   endgenerate
 

@@ -20,7 +20,6 @@ module rsd_sched #(
     rq_rd_hit,
     rq_rd_older,
     rq_rd_urgent,
-    rq_rd_rmw,
     rq_wr_pend,
     rq_wr_issue,
     rq_wr_bank,
@@ -95,7 +94,6 @@ module rsd_sched #(
   input wire [QUEUE_DEPTH-1:0] rq_rd_hit;
   input wire [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rq_rd_older;
   input wire [QUEUE_DEPTH-1:0] rq_rd_urgent;
-  input wire [QUEUE_DEPTH-1:0] rq_rd_rmw;
   input wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rq_wr_pend;
   input wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rq_wr_issue;
   input wire [QUEUE_DEPTH*RSD_BANK_W-1:0] rq_wr_bank;
@@ -248,7 +246,6 @@ module rsd_sched #(
       .rq_rd_hit(rq_rd_hit),
       .rq_rd_older(rq_rd_older),
       .rq_rd_urgent(rq_rd_urgent),
-      .rq_rd_rmw(rq_rd_rmw),
       .rq_wr_pend(rq_wr_pend),
       .rq_wr_issue(rq_wr_issue),
       .rq_wr_bank(rq_wr_bank),

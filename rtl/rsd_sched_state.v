@@ -16,7 +16,6 @@ module rsd_sched_state #(
     rq_rd_hit,
     rq_rd_older,
     rq_rd_urgent,
-    rq_rd_rmw,
     rq_wr_pend,
     rq_wr_issue,
     rq_wr_bank,
@@ -81,7 +80,6 @@ module rsd_sched_state #(
   input wire [QUEUE_DEPTH-1:0] rq_rd_hit;
   input wire [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rq_rd_older;
   input wire [QUEUE_DEPTH-1:0] rq_rd_urgent;
-  input wire [QUEUE_DEPTH-1:0] rq_rd_rmw;
   input wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rq_wr_pend;
   input wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] rq_wr_issue;
   input wire [QUEUE_DEPTH*RSD_BANK_W-1:0] rq_wr_bank;
@@ -280,8 +278,11 @@ module rsd_sched_state #(
   end
 
   // Priority matrices
-  // Urgent entries go first, then RMW reads, then age. Bit [i*QUEUE_DEPTH+j]
-  // set means entry j goes before entry i.
+  // Urgent entries go first, then age. Bit [i*QUEUE_DEPTH+j] set means entry j
+  // goes before entry i. rsd_rq allocates an RMW read before every read chunk
+  // accepted after the write chunk it fills, and gives it its write's age, so
+  // within a direction this rank follows the column order and no column waits
+  // for an entry of its own direction ranked behind it.
   reg [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rd_ahead_d;
   reg [QUEUE_DEPTH*QUEUE_DEPTH-1:0] wr_ahead_d;
   integer row_entry;
@@ -297,9 +298,7 @@ module rsd_sched_state #(
           rd_ahead_d[row_entry*QUEUE_DEPTH+col_entry] =
               (rq_rd_urgent[col_entry] & ~rq_rd_urgent[row_entry]) |
               ((rq_rd_urgent[col_entry] ~^ rq_rd_urgent[row_entry]) &
-               ((rq_rd_rmw[col_entry] & ~rq_rd_rmw[row_entry]) |
-                ((rq_rd_rmw[col_entry] ~^ rq_rd_rmw[row_entry]) &
-                 rq_rd_older[row_entry*QUEUE_DEPTH+col_entry])));
+               rq_rd_older[row_entry*QUEUE_DEPTH+col_entry]);
           wr_ahead_d[row_entry*QUEUE_DEPTH+col_entry] =
               (rq_wr_urgent[col_entry] & ~rq_wr_urgent[row_entry]) |
               ((rq_wr_urgent[col_entry] ~^ rq_wr_urgent[row_entry]) &
@@ -312,6 +311,8 @@ module rsd_sched_state #(
   // Urgent entries ranked ahead of each entry on its bank
   // A hit still counts while its columns wait for a hazard or a fill, which always
   // concern the same row, so the row of the oldest urgent entry is never closed under it.
+  // Such a column waits only for the other direction or for an entry ranked ahead of it,
+  // never for an entry that this rule holds back.
   reg [QUEUE_DEPTH-1:0] rd_older_hit;
   reg [QUEUE_DEPTH-1:0] rd_older_miss;
   reg [QUEUE_DEPTH-1:0] wr_older_hit;

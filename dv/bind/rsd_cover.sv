@@ -218,16 +218,12 @@ endmodule
 module rsd_rmw_cover (
     input logic clk,
     input logic rst_n,
-    input logic rmw_alloc_valid,
-    input logic rq_rmw_ready,
     input logic rmw_copy_valid,
     input logic rmw_stat_start
 );
 
   rmw_start :
   cover property (@(posedge clk) disable iff (!rst_n) rmw_stat_start);
-  rmw_waits_for_entry :
-  cover property (@(posedge clk) disable iff (!rst_n) rmw_alloc_valid && !rq_rmw_ready);
   rmw_merge_copy :
   cover property (@(posedge clk) disable iff (!rst_n) rmw_copy_valid);
 

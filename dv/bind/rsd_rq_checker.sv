@@ -6,7 +6,10 @@ module rsd_rq_checker #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic axi_rd_valid,
     input logic rq_rd_ready,
+    input logic rd_pick_valid,
+    input logic wr_pick_valid,
     input logic [$clog2(QUEUE_DEPTH)-1:0] rq_rd_entry,
     input logic rd_take,
     input logic wr_take,
@@ -16,6 +19,7 @@ module rsd_rq_checker #(
     input logic [QUEUE_DEPTH-1:0] merge_vector,
     input logic rq_wr_ready,
     input logic rmw_take,
+    input logic rmw_alloc_valid,
     input logic rq_rmw_ready,
     input logic [$clog2(QUEUE_DEPTH)-1:0] rq_rmw_rentry,
     input logic [$clog2(QUEUE_DEPTH)-1:0] rmw_alloc_wentry,
@@ -36,7 +40,9 @@ module rsd_rq_checker #(
     input logic [QUEUE_DEPTH*3-1:0] wr_chunk,
     input logic [QUEUE_DEPTH*4-1:0] wr_pend,
     input logic [QUEUE_DEPTH*4-1:0] wr_whole,
+    input logic axi_wr_valid,
     input logic [3:0] axi_wr_mask,
+    input logic [127:0] axi_wr_strb,
     input logic [3:0] rmw_mask,
     input logic [QUEUE_DEPTH-1:0] rq_rd_done,
     input logic [QUEUE_DEPTH-1:0] rq_rmw_done,
@@ -59,6 +65,8 @@ module rsd_rq_checker #(
     input logic [QUEUE_DEPTH-1:0] rq_rd_urgent,
     input logic [QUEUE_DEPTH-1:0] rq_wr_urgent,
     input logic [QUEUE_DEPTH-1:0] rd_free,
+    input logic [QUEUE_DEPTH*14-1:0] rd_age,
+    input logic [QUEUE_DEPTH*14-1:0] wr_age,
     input logic rq_age_err,
     input logic [1:0] sc_col_valid,
     input logic [1:0] sc_col_write,
@@ -247,11 +255,99 @@ module rsd_rq_checker #(
     end
   end
 
+  // RMW READS OWED
+  // A write entry owes an RMW read while it has an unfilled partial column and no RMW read open.
+  // Reads accepted after the chunk that made a column partial must find the RMW read allocated.
+  logic [QUEUE_DEPTH-1:0] wr_owes;
+  int free_count;
+  int owed_count;
+  logic chunk_partial;
+  logic later_read_first;
+
+  always_comb begin
+    free_count = 0;
+    owed_count = 0;
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      wr_owes[entry] = wr_valid[entry] && !wr_rmw_open[entry] &&
+          (wr_pend[entry*COLS+:COLS] & ~wr_whole[entry*COLS+:COLS]) != '0;
+      owed_count += int'(wr_owes[entry]);
+      free_count += int'(!rd_valid[entry]);
+    end
+    chunk_partial = 1'b0;
+    for (int column = 0; column < COLS; column++) begin
+      if (axi_wr_mask[column] && !(&axi_wr_strb[column*32+:32])) chunk_partial = 1'b1;
+    end
+    later_read_first = 1'b0;
+    if (rmw_take) begin
+      for (int read = 0; read < QUEUE_DEPTH; read++) begin
+        for (int column = 0; column < COLS; column++) begin
+          if (rd_valid[read] && !rd_rmw[read] && rmw_mask[column] &&
+              rd_seq[read][0] > wr_seq[rmw_alloc_wentry][column])
+            later_read_first = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_reserve_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) free_count >= owed_count);
+  a_read_not_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_take |-> owed_count == 0);
+  a_partial_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wr_take || wr_merge) && chunk_partial |-> free_count > owed_count);
+  a_partial_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !((wr_take || wr_merge) && chunk_partial && rd_take));
+  a_partial_no_merge :
+  assert property (@(posedge clk) disable iff (!rst_n) !(wr_merge && chunk_partial));
+  a_rmw_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_take && rmw_take));
+  a_rmw_before_later_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) !later_read_first);
+  a_rmw_age_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rmw_take |=> rd_age[$past(rq_rmw_rentry)*14+:14] == wr_age[$past(rmw_alloc_wentry)*14+:14]);
+
+  // TURNS OF READS AND PARTIAL WRITES
+  // A read that was offered with an entry picked and not taken has waited until a read is taken.
+  // Such a read goes ahead of partial chunks, and any other read gives way to one.
+  logic waited_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) waited_q <= 1'b0;
+    else waited_q <= axi_rd_valid && !rd_take && (waited_q || rd_pick_valid);
+  end
+
+  a_waited_read_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wr_take || wr_merge) && chunk_partial |-> !(waited_q && axi_rd_valid));
+  a_waited_read_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      waited_q && axi_rd_valid && rd_pick_valid && owed_count == 0 |-> rd_take);
+  // The room for a partial chunk is the margin of the clock before, less the read or partial chunk taken
+  // in it, so a partial chunk can wait one clock longer than the margin alone would say.
+  logic room_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) room_q <= 1'b1;
+    else room_q <= free_count - owed_count - int'(rd_take) - int'((wr_take || wr_merge) && chunk_partial) > 0;
+  end
+
+  a_partial_room_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) room_q |-> free_count > owed_count);
+  a_partial_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_wr_valid && chunk_partial && wr_pick_valid && !fill_valid && room_q &&
+      !(waited_q && axi_rd_valid) |-> wr_take || wr_merge);
+
   // ALLOCATION AND RELEASE
   a_rd_entry_free :
   assert property (@(posedge clk) disable iff (!rst_n) rq_rd_ready |-> !rd_valid[rq_rd_entry]);
   a_rmw_entry_free :
   assert property (@(posedge clk) disable iff (!rst_n) rq_rmw_ready |-> !rd_valid[rq_rmw_rentry]);
+  // A partial chunk enters only with a read entry free for its RMW read, so rsd_rmw never waits
+  a_rmw_never_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_alloc_valid |-> rq_rmw_ready);
   a_rmw_not_double :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_take && rmw_take |-> rq_rd_entry != rq_rmw_rentry);
@@ -309,19 +405,30 @@ module rsd_rq_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !age_matrix_bad);
 
   // AGE HOLD
-  // Urgency is registered from the age, so a hold shows two clocks later. An entry allocated under
-  // the hold starts at age 0, which is urgent only for a zero threshold.
+  // Urgency is registered from the age, so a hold shows two clocks later. An AXI chunk allocated
+  // under the hold starts at age 0, which is urgent only for a zero threshold. An RMW read starts
+  // with its write's age and may turn urgent under the hold.
+  logic [QUEUE_DEPTH-1:0] rmw_alloc_now;
+
+  always_comb begin
+    rmw_alloc_now = '0;
+    if (rmw_take) rmw_alloc_now[rq_rmw_rentry] = 1'b1;
+  end
+
   a_hold_no_new_urgent :
   assert property (@(posedge clk) disable iff (!rst_n)
       $past(pc_age_hold, 2) && $past(cfg_urgent_age) == $past(cfg_urgent_age, 2) && $past(cfg_urgent_age) != '0
-      |-> (rq_rd_urgent & ~$past(rq_rd_urgent)) == '0 && (rq_wr_urgent & ~$past(rq_wr_urgent)) == '0);
+      |-> (rq_rd_urgent & ~$past(rq_rd_urgent) & ~$past(rmw_alloc_now, 2)) == '0 &&
+          (rq_wr_urgent & ~$past(rq_wr_urgent)) == '0);
 
   // WAIT COUNTS
   // Each entry counts the clocks after its allocation clock in which the hold is low, which is the
-  // wait that the queue's urgency and age-cap error must follow.
+  // wait that the queue's urgency and age-cap error must follow. An RMW read takes over the count
+  // its write reaches at the same edge.
   localparam int WAIT_W = 32;
   logic [WAIT_W-1:0] rd_wait_q[QUEUE_DEPTH];
   logic [WAIT_W-1:0] wr_wait_q[QUEUE_DEPTH];
+  logic [WAIT_W-1:0] wr_wait_d[QUEUE_DEPTH];
   logic [QUEUE_DEPTH-1:0] rd_alloc_now;
   logic [QUEUE_DEPTH-1:0] wr_alloc_now;
   logic [QUEUE_DEPTH-1:0] rd_urgent_expect;
@@ -346,6 +453,9 @@ module rsd_rq_checker #(
       if (wr_valid[entry] && (|wr_pend[entry*COLS+:COLS]) && !wr_alloc_now[entry] &&
           wr_wait_q[entry] >= WAIT_W'(cfg_age_cap))
         over_cap_now = 1'b1;
+      wr_wait_d[entry] = wr_wait_q[entry];
+      if (wr_alloc_now[entry]) wr_wait_d[entry] = '0;
+      else if (wr_valid[entry] && !pc_age_hold && wr_wait_q[entry] != '1) wr_wait_d[entry] = wr_wait_q[entry] + 1;
     end
   end
 
@@ -357,10 +467,10 @@ module rsd_rq_checker #(
       end
     end else begin
       for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-        if (rd_alloc_now[entry]) rd_wait_q[entry] <= '0;
+        if (rmw_alloc_now[entry]) rd_wait_q[entry] <= wr_wait_d[rmw_alloc_wentry];
+        else if (rd_alloc_now[entry]) rd_wait_q[entry] <= '0;
         else if (rd_valid[entry] && !pc_age_hold && rd_wait_q[entry] != '1) rd_wait_q[entry] <= rd_wait_q[entry] + 1;
-        if (wr_alloc_now[entry]) wr_wait_q[entry] <= '0;
-        else if (wr_valid[entry] && !pc_age_hold && wr_wait_q[entry] != '1) wr_wait_q[entry] <= wr_wait_q[entry] + 1;
+        wr_wait_q[entry] <= wr_wait_d[entry];
       end
     end
   end
@@ -400,7 +510,10 @@ bind rsd_rq rsd_rq_checker #(
 ) u_rq_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .axi_rd_valid(axi_rd_valid),
     .rq_rd_ready(rq_rd_ready),
+    .rd_pick_valid(u_alloc.rd_pick_valid_q),
+    .wr_pick_valid(u_alloc.wr_pick_valid_q),
     .rq_rd_entry(rq_rd_entry),
     .rd_take(rd_take),
     .wr_take(wr_take),
@@ -410,6 +523,7 @@ bind rsd_rq rsd_rq_checker #(
     .merge_vector(u_wrent.merge_vector),
     .rq_wr_ready(rq_wr_ready),
     .rmw_take(rmw_take),
+    .rmw_alloc_valid(rmw_alloc_valid),
     .rq_rmw_ready(rq_rmw_ready),
     .rq_rmw_rentry(rq_rmw_rentry),
     .rmw_alloc_wentry(rmw_alloc_wentry),
@@ -430,7 +544,9 @@ bind rsd_rq rsd_rq_checker #(
     .wr_chunk(wr_chunk),
     .wr_pend(wr_pend),
     .wr_whole(wr_whole),
+    .axi_wr_valid(axi_wr_valid),
     .axi_wr_mask(axi_wr_mask),
+    .axi_wr_strb(axi_wr_strb),
     .rmw_mask(rmw_mask),
     .rq_rd_done(rq_rd_done),
     .rq_rmw_done(rq_rmw_done),
@@ -453,6 +569,8 @@ bind rsd_rq rsd_rq_checker #(
     .rq_rd_urgent(rq_rd_urgent),
     .rq_wr_urgent(rq_wr_urgent),
     .rd_free(rd_free),
+    .rd_age(u_rd_age.age_q),
+    .wr_age(u_wr_age.age_q),
     .rq_age_err(rq_age_err),
     .sc_col_valid(sc_col_valid),
     .sc_col_write(sc_col_write),

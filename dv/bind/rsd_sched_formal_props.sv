@@ -256,7 +256,6 @@ module rsd_sched_pre_props #(
     input logic [QUEUE_DEPTH-1:0] rq_rd_hit,
     input logic [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rq_rd_older,
     input logic [QUEUE_DEPTH-1:0] rq_rd_urgent,
-    input logic [QUEUE_DEPTH-1:0] rq_rd_rmw,
     input logic [QUEUE_DEPTH*4-1:0] rq_wr_pend,
     input logic [QUEUE_DEPTH*4-1:0] rq_wr_issue,
     input logic [QUEUE_DEPTH*6-1:0] rq_wr_bank,
@@ -316,8 +315,9 @@ module rsd_sched_pre_props #(
 
   // ENTRIES WAITING FOR A PRE
   // An entry waits as the harnesses watch it: urgent with an issuable column off the port, its bank open
-  // on another row with the PRE flag set, no urgent entry ahead of it in the scheduler's order, no urgent
-  // entry of the other direction issuable and no other urgent hit to its bank.
+  // on another row with the PRE flag set, no older urgent entry of its direction and no urgent entry of
+  // the other direction issuable, no other urgent hit to its bank with an issuable column and no older one
+  // with a pending column.
   logic [QUEUE_DEPTH-1:0] rd_ready;
   logic [QUEUE_DEPTH-1:0] wr_ready;
   logic [QUEUE_DEPTH-1:0] rd_served;
@@ -345,17 +345,15 @@ module rsd_sched_pre_props #(
       wr_blocked = rd_urgent_any;
       for (int other = 0; other < QUEUE_DEPTH; other++) begin
         if (other != entry && rq_rd_urgent[other] && rq_rd_issue[other*COLS+:COLS] != 0) begin
-          if (!((rq_rd_rmw[entry] && !rq_rd_rmw[other]) ||
-                (rq_rd_rmw[entry] == rq_rd_rmw[other] && rq_rd_older[other*QUEUE_DEPTH+entry])) ||
+          if (!rq_rd_older[other*QUEUE_DEPTH+entry] ||
               (rq_rd_hit[other] && rq_rd_bank[other*6+:6] == rd_bank)) begin
             rd_blocked = 1'b1;
           end
         end
-        // an urgent hit ranked ahead keeps the row while its columns wait for a hazard or a fill
+        // an older urgent hit keeps the row while its columns wait for a hazard or a fill
         if (other != entry && rq_rd_urgent[other] && rq_rd_pend[other*COLS+:COLS] != 0 &&
             rq_rd_hit[other] && rq_rd_bank[other*6+:6] == rd_bank &&
-            ((rq_rd_rmw[other] && !rq_rd_rmw[entry]) ||
-             (rq_rd_rmw[other] == rq_rd_rmw[entry] && rq_rd_older[entry*QUEUE_DEPTH+other]))) begin
+            rq_rd_older[entry*QUEUE_DEPTH+other]) begin
           rd_blocked = 1'b1;
         end
         if (other != entry && rq_wr_urgent[other] && rq_wr_issue[other*COLS+:COLS] != 0) begin

@@ -12,7 +12,6 @@ module rsd_sched_order_props #(
     input logic [QUEUE_DEPTH-1:0] rq_rd_hit,
     input logic [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rq_rd_older,
     input logic [QUEUE_DEPTH-1:0] rq_rd_urgent,
-    input logic [QUEUE_DEPTH-1:0] rq_rd_rmw,
     input logic [QUEUE_DEPTH*4-1:0] rq_wr_issue,
     input logic [QUEUE_DEPTH*6-1:0] rq_wr_bank,
     input logic [QUEUE_DEPTH*ROW_W-1:0] rq_wr_row,
@@ -62,10 +61,10 @@ module rsd_sched_order_props #(
   end
 
   // OLDEST URGENT ENTRIES
-  // An urgent entry goes before another when it is an RMW read and the other is not, and otherwise when
-  // it is older. For the row slot the oldest is taken over the urgent entries with a column that may
-  // issue, and for the column slots over those that also hit their row with a column not on the port
-  // and that no older urgent entry of their direction, missing the row open in their bank, holds off.
+  // Among urgent entries of one direction the older goes first. For the row slot the oldest is taken
+  // over the urgent entries with a column that may issue, and for the column slots over those that also
+  // hit their row with a column not on the port and that no older urgent entry of their direction,
+  // missing the row open in their bank, holds off.
   logic [QUEUE_DEPTH-1:0] rd_row_set;
   logic [QUEUE_DEPTH-1:0] wr_row_set;
   logic [QUEUE_DEPTH-1:0] rd_col_set;
@@ -79,11 +78,6 @@ module rsd_sched_order_props #(
   logic rd_urgent_wait;  // an urgent read has an issuable column off the port, as the mode sees it
   logic wr_urgent_wait;
 
-  function automatic logic rd_before(int first, int second);
-    return (rq_rd_rmw[first] && !rq_rd_rmw[second]) ||
-        (rq_rd_rmw[first] == rq_rd_rmw[second] && rq_rd_older[second*QUEUE_DEPTH+first]);
-  endfunction
-
   always_comb begin
     for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
       rd_row_set[entry] = rq_rd_urgent[entry] && rq_rd_issue[entry*COLS+:COLS] != 0;
@@ -95,9 +89,9 @@ module rsd_sched_order_props #(
     end
     for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
       for (int other = 0; other < QUEUE_DEPTH; other++) begin
-        if (other != entry && rd_before(other, entry) && rd_row_set[other] && !rq_rd_hit[other] &&
-            rq_rd_bank[other*6+:6] == rq_rd_bank[entry*6+:6] && rq_rd_bank[entry*6+:6] < NUM_BANKS &&
-            bk_open[rq_rd_bank[entry*6+:6]]) begin
+        if (other != entry && rq_rd_older[entry*QUEUE_DEPTH+other] && rd_row_set[other] &&
+            !rq_rd_hit[other] && rq_rd_bank[other*6+:6] == rq_rd_bank[entry*6+:6] &&
+            rq_rd_bank[entry*6+:6] < NUM_BANKS && bk_open[rq_rd_bank[entry*6+:6]]) begin
           rd_col_set[entry] = 1'b0;
         end
         if (other != entry && rq_wr_older[entry*QUEUE_DEPTH+other] && wr_row_set[other] &&
@@ -123,7 +117,7 @@ module rsd_sched_order_props #(
     wr_col_first = wr_col_set;
     for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
       for (int other = 0; other < QUEUE_DEPTH; other++) begin
-        if (other != entry && rd_before(other, entry)) begin
+        if (other != entry && rq_rd_older[entry*QUEUE_DEPTH+other]) begin
           if (rd_row_set[other]) rd_row_first[entry] = 1'b0;
           if (rd_col_set[other]) rd_col_first[entry] = 1'b0;
         end
@@ -390,7 +384,6 @@ bind rsd_sched rsd_sched_order_props #(
     .rq_rd_hit(rq_rd_hit),
     .rq_rd_older(rq_rd_older),
     .rq_rd_urgent(rq_rd_urgent),
-    .rq_rd_rmw(rq_rd_rmw),
     .rq_wr_issue(rq_wr_issue),
     .rq_wr_bank(rq_wr_bank),
     .rq_wr_row(rq_wr_row),

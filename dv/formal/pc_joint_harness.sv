@@ -119,7 +119,6 @@ module pc_joint_harness #(
   logic [QUEUE_DEPTH-1:0] rq_rd_hit;
   logic [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rq_rd_older;
   logic [QUEUE_DEPTH-1:0] rq_rd_urgent;
-  logic [QUEUE_DEPTH-1:0] rq_rd_rmw;
   logic [QUEUE_DEPTH*COLS-1:0] rq_wr_pend;
   logic [QUEUE_DEPTH*COLS-1:0] rq_wr_issue;
   logic [QUEUE_DEPTH*RSD_BANK_W-1:0] rq_wr_bank;
@@ -250,7 +249,6 @@ module pc_joint_harness #(
       .rq_rd_hit(rq_rd_hit),
       .rq_rd_older(rq_rd_older),
       .rq_rd_urgent(rq_rd_urgent),
-      .rq_rd_rmw(rq_rd_rmw),
       .rq_wr_pend(rq_wr_pend),
       .rq_wr_issue(rq_wr_issue),
       .rq_wr_bank(rq_wr_bank),
@@ -351,7 +349,6 @@ module pc_joint_harness #(
       .rq_rd_hit(rq_rd_hit),
       .rq_rd_older(rq_rd_older),
       .rq_rd_urgent(rq_rd_urgent),
-      .rq_rd_rmw(rq_rd_rmw),
       .rq_wr_pend(rq_wr_pend),
       .rq_wr_issue(rq_wr_issue),
       .rq_wr_bank(rq_wr_bank),
@@ -483,7 +480,6 @@ module pc_joint_harness #(
       .rq_rd_hit(rq_rd_hit),
       .rq_rd_older(rq_rd_older),
       .rq_rd_urgent(rq_rd_urgent),
-      .rq_rd_rmw(rq_rd_rmw),
       .rq_wr_issue(rq_wr_issue),
       .rq_wr_bank(rq_wr_bank),
       .rq_wr_row(rq_wr_row),

@@ -1,5 +1,5 @@
 # k-induction, depth 4. rsd_rq_age at QUEUE_DEPTH 4 with two allocation lanes (AXI and RMW reads),
-# free allocation, release, activity and hold, and limits that are free constants.
+# free allocation with free start ages, release, activity and hold, and limits that are free constants.
 [options]
 mode prove
 depth 4

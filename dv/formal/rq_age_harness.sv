@@ -8,6 +8,7 @@ module rq_age_harness #(
     input logic rst_n,
     input logic [LANES-1:0] alloc_valid,
     input logic [LANES*$clog2(QUEUE_DEPTH)-1:0] alloc_entry,
+    input logic [LANES*AGE_W-1:0] alloc_age,
     input logic [QUEUE_DEPTH-1:0] free,
     input logic [QUEUE_DEPTH-1:0] active,
     input logic hold,
@@ -46,18 +47,21 @@ module rq_age_harness #(
 
   // QUEUE ENTRIES
   // An entry is taken only when free, two lanes never take one entry, and only a valid entry that
-  // is not taken in the same clock is released. Activity and hold are free.
+  // is not taken in the same clock is released. Start ages, activity and hold are free.
   logic [QUEUE_DEPTH-1:0] valid_q;
   logic [QUEUE_DEPTH-1:0] alloc_onehot;
   logic [QUEUE_DEPTH*LANES-1:0] alloc_lane;
+  logic [QUEUE_DEPTH*AGE_W-1:0] start_age;
 
   always @(*) begin
     alloc_onehot = '0;
     alloc_lane   = '0;
+    start_age    = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       if (alloc_valid[lane]) begin
         alloc_onehot[alloc_entry[lane*ENTRY_W+:ENTRY_W]] = 1'b1;
         alloc_lane[alloc_entry[lane*ENTRY_W+:ENTRY_W]*LANES+lane] = 1'b1;
+        start_age[alloc_entry[lane*ENTRY_W+:ENTRY_W]*AGE_W+:AGE_W] = alloc_age[lane*AGE_W+:AGE_W];
       end
     end
   end
@@ -81,6 +85,7 @@ module rq_age_harness #(
 
   // DESIGN
   logic [QUEUE_DEPTH*QUEUE_DEPTH-1:0] older;
+  logic [QUEUE_DEPTH*AGE_W-1:0] age_next;
   logic [QUEUE_DEPTH-1:0] urgent;
   logic age_err;
 
@@ -92,6 +97,7 @@ module rq_age_harness #(
       .rst_n(rst_n),
       .alloc_valid(alloc_valid),
       .alloc_entry(alloc_entry),
+      .alloc_age(alloc_age),
       .free(free),
       .valid(valid_q),
       .active(active),
@@ -99,19 +105,30 @@ module rq_age_harness #(
       .cfg_urgent_age(cfg_urgent_age),
       .cfg_age_cap(cfg_age_cap),
       .older(older),
+      .age_next(age_next),
       .urgent(urgent),
       .age_err(age_err)
   );
 
   // SHADOW
-  // wait_q counts the clocks after the allocation clock in which the hold is low, and stops at the
-  // top of its range. first_q of each pair records which entry was taken first, and the lower lane
-  // of one clock is the earlier.
+  // wait_q starts at the lane's start age and counts the clocks after the allocation clock in which
+  // the hold is low, and stops at the top of its range. before_q of each pair records which entry
+  // was taken first, and the lower lane of one clock is the earlier.
   logic [QUEUE_DEPTH*AGE_W-1:0] wait_q;
+  logic [QUEUE_DEPTH*AGE_W-1:0] wait_d;
   logic [QUEUE_DEPTH*QUEUE_DEPTH-1:0] before_q;  // [i*QUEUE_DEPTH+j]: j taken before i
   logic [QUEUE_DEPTH-1:0] urgent_exp_q;
   logic [QUEUE_DEPTH-1:0] over_q;
   logic err_exp_q;
+
+  always @(*) begin
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      wait_d[e*AGE_W+:AGE_W] = wait_q[e*AGE_W+:AGE_W];
+      if (alloc_onehot[e]) wait_d[e*AGE_W+:AGE_W] = start_age[e*AGE_W+:AGE_W];
+      else if (valid_q[e] && !hold && wait_q[e*AGE_W+:AGE_W] != '1)
+        wait_d[e*AGE_W+:AGE_W] = wait_q[e*AGE_W+:AGE_W] + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -121,10 +138,8 @@ module rq_age_harness #(
       over_q <= '0;
       err_exp_q <= 1'b0;
     end else begin
+      wait_q <= wait_d;
       for (int e = 0; e < QUEUE_DEPTH; e++) begin
-        if (alloc_onehot[e]) wait_q[e*AGE_W+:AGE_W] <= '0;
-        else if (valid_q[e] && !hold && wait_q[e*AGE_W+:AGE_W] != '1)
-          wait_q[e*AGE_W+:AGE_W] <= wait_q[e*AGE_W+:AGE_W] + 1'b1;
         urgent_exp_q[e] <= valid_q[e] && !free[e] && !alloc_onehot[e] &&
             wait_q[e*AGE_W+:AGE_W] >= cfg_urgent_age;
         over_q[e] <= valid_q[e] && active[e] && !alloc_onehot[e] && wait_q[e*AGE_W+:AGE_W] >= cfg_age_cap;
@@ -149,8 +164,8 @@ module rq_age_harness #(
   endfunction
 
   // PROPERTIES
-  // Ages follow the wait, urgency and the error bit follow the limits, and the age matrix is a
-  // strict order of the valid entries by allocation.
+  // Ages and the ages after the edge follow the wait, urgency and the error bit follow the limits,
+  // and the age matrix is a strict order of the valid entries by allocation.
   logic [QUEUE_DEPTH-1:0] bad_wait;
   logic [QUEUE_DEPTH*QUEUE_DEPTH-1:0] bad_order;
 
@@ -168,6 +183,7 @@ module rq_age_harness #(
   always @(posedge clk) begin
     if (rst_n) begin
       a_wait : assert (bad_wait == '0);
+      a_next : assert (age_next == wait_d);
       a_urgent : assert (urgent == urgent_exp_q);
       a_over : assert (u_age.over_cap_q == over_q);
       a_error : assert (age_err == err_exp_q);

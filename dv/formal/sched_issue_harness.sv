@@ -29,7 +29,6 @@ module sched_issue_harness #(
     input logic [QUEUE_DEPTH-1:0] rq_rd_hit,
     input logic [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rq_rd_older,
     input logic [QUEUE_DEPTH-1:0] rq_rd_urgent,
-    input logic [QUEUE_DEPTH-1:0] rq_rd_rmw,
     input logic [QUEUE_DEPTH*4-1:0] rq_wr_pend,
     input logic [QUEUE_DEPTH*4-1:0] rq_wr_issue,
     input logic [QUEUE_DEPTH*6-1:0] rq_wr_bank,
@@ -127,7 +126,6 @@ module sched_issue_harness #(
       .rq_rd_hit(rq_rd_hit),
       .rq_rd_older(rq_rd_older),
       .rq_rd_urgent(rq_rd_urgent),
-      .rq_rd_rmw(rq_rd_rmw),
       .rq_wr_pend(rq_wr_pend),
       .rq_wr_issue(rq_wr_issue),
       .rq_wr_bank(rq_wr_bank),
@@ -185,7 +183,6 @@ module sched_issue_harness #(
   logic [QUEUE_DEPTH*ROW_W-1:0] own_row;
   logic [QUEUE_DEPTH-1:0] own_hit;
   logic [QUEUE_DEPTH-1:0] own_urgent;
-  logic [QUEUE_DEPTH-1:0] own_rmw;
   logic [QUEUE_DEPTH*QUEUE_DEPTH-1:0] own_older;
   logic [2*NUM_BANKS-1:0] own_ok;
   logic [QUEUE_DEPTH*4-1:0] other_issue;
@@ -200,7 +197,6 @@ module sched_issue_harness #(
   assign own_row = (WRITE != 0) ? rq_wr_row : rq_rd_row;
   assign own_hit = (WRITE != 0) ? rq_wr_hit : rq_rd_hit;
   assign own_urgent = (WRITE != 0) ? rq_wr_urgent : rq_rd_urgent;
-  assign own_rmw = (WRITE != 0) ? '0 : rq_rd_rmw;
   assign own_older = (WRITE != 0) ? rq_wr_older : rq_rd_older;
   assign own_ok = (WRITE != 0) ? bk_wr_ok : bk_rd_ok;
   assign other_issue = (WRITE != 0) ? rq_rd_issue : rq_wr_issue;
@@ -211,11 +207,11 @@ module sched_issue_harness #(
 
   // ENVIRONMENT
   // One entry of the watched direction is chosen freely and held with its bank. While it is urgent, hits
-  // its open row and has an issuable column, no urgent entry ahead of it in the scheduler's order (RMW
-  // reads first, then age) and no urgent entry of the other direction is issuable, its bank stays open
-  // with the column flags of both slots set, and no refresh, initialization, channel stop or held
-  // position intervenes. As in rsd_rq, its pending columns cover its issuable ones and either age matrix
-  // is a strict order. Every other input stays free, so younger urgent entries compete with it.
+  // its open row and has an issuable column, no older urgent entry of its direction and no urgent entry
+  // of the other direction is issuable, its bank stays open with the column flags of both slots set, and
+  // no refresh, initialization, channel stop or held position intervenes. As in rsd_rq, its pending
+  // columns cover its issuable ones and either age matrix is a strict order. Every other input stays
+  // free, so younger urgent entries compete with it.
   logic [ENTRY_W-1:0] watch_q;
   logic [ROW_W-1:0] watch_row_q;
   logic watch_ready_q;
@@ -247,9 +243,7 @@ module sched_issue_harness #(
     urgent_ahead = 1'b0;
     for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
       if (entry != watch_entry && own_urgent[entry] && own_issue[entry*4+:4] != 0 &&
-          !((own_rmw[watch_entry] && !own_rmw[entry]) ||
-            (own_rmw[watch_entry] == own_rmw[entry] &&
-             own_older[entry*QUEUE_DEPTH+watch_entry]))) begin
+          !own_older[entry*QUEUE_DEPTH+watch_entry]) begin
         urgent_ahead = 1'b1;
       end
       if (other_urgent[entry] && other_issue[entry*4+:4] != 0) begin
@@ -283,8 +277,9 @@ module sched_issue_harness #(
   end
 
   // An urgent hit to the open row goes before the PRE, as the specification's urgency rules say, and
-  // so does one ranked ahead whose columns wait for a hazard or a fill. With ROW at 2 no other urgent
-  // entry of the watched direction hits the bank in either way while it waits.
+  // so does an older one whose columns wait for a hazard or a fill. With ROW at 2 no other urgent entry
+  // of the watched direction hits the bank in either way while it waits. A younger urgent hit whose
+  // columns all wait stays free, and its row must not hold the PRE back.
   logic urgent_hit;
 
   always @(*) begin
@@ -296,8 +291,7 @@ module sched_issue_harness #(
       end
       if (entry != watch_entry && own_urgent[entry] && own_hit[entry] &&
           own_pend[entry*4+:4] != 0 && own_bank[entry*6+:6] == watch_bank &&
-          ((own_rmw[entry] && !own_rmw[watch_entry]) ||
-           (own_rmw[entry] == own_rmw[watch_entry] && own_older[watch_entry*QUEUE_DEPTH+entry]))) begin
+          own_older[watch_entry*QUEUE_DEPTH+entry]) begin
         urgent_hit = 1'b1;
       end
     end
@@ -447,6 +441,42 @@ module sched_issue_harness #(
     end
   end
 
+  // REACH
+  // The cover job shows a PRE wait in which a younger urgent hit of the watched direction keeps a column
+  // pending on the bank with none issuable, as an RMW read does while it waits for an older write, for
+  // every clock from stage 1 to the PRE on the port.
+`ifdef COVER
+  logic younger_wait;
+  logic [2:0] younger_run_q;
+
+  always @(*) begin
+    younger_wait = 1'b0;
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      if (entry != watch_entry && own_urgent[entry] && own_hit[entry] &&
+          own_bank[entry*6+:6] == watch_bank && own_older[entry*QUEUE_DEPTH+watch_entry] &&
+          own_pend[entry*4+:4] != 0 && own_issue[entry*4+:4] == 0) begin
+        younger_wait = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      younger_run_q <= '0;
+    end else if (watch_ready && younger_wait && !watch_served) begin
+      younger_run_q <= (younger_run_q == 3'd7) ? younger_run_q : younger_run_q + 1'b1;
+    end else begin
+      younger_run_q <= '0;
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && ROW == 2) begin
+      c_pre_younger : cover (watch_ready && younger_wait && watch_served && younger_run_q >= 3'd3);
+    end
+  end
+`endif
+
   // URGENT ORDER
   // The order properties hold in every clock, with the age matrices strict orders as assumed above.
   rsd_sched_order_props #(
@@ -462,7 +492,6 @@ module sched_issue_harness #(
       .rq_rd_hit(rq_rd_hit),
       .rq_rd_older(rq_rd_older),
       .rq_rd_urgent(rq_rd_urgent),
-      .rq_rd_rmw(rq_rd_rmw),
       .rq_wr_issue(rq_wr_issue),
       .rq_wr_bank(rq_wr_bank),
       .rq_wr_row(rq_wr_row),

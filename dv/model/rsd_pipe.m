@@ -46,6 +46,7 @@ type
     data   : Line;
     expect : Line;
     older  : array [REnt] of boolean;
+    after  : array [WEnt] of boolean;  -- accepted after the chunks of that write
     head   : boolean;
     succ   : RPtr;
   end;
@@ -83,7 +84,6 @@ var
 
   -- scheduler pipeline
   s1_ready : array [boolean] of array [Ent] of array [Col] of boolean;
-  s1_rmw   : array [REnt] of boolean;
   s1_rold  : array [REnt] of array [REnt] of boolean;
   s1_wold  : array [WEnt] of array [WEnt] of boolean;
   cand     : array [boolean] of array [0..NUM_CAND-1] of Cand;
@@ -245,6 +245,9 @@ begin
   for x : WEnt do
     if wr[x].valid then wr[x].older[w] := false; endif;
   endfor;
+  for e : REnt do
+    if rd[e].kind != R_FREE then rd[e].after[w] := false; endif;
+  endfor;
 end;
 
 function WriteDone(w : WEnt) : boolean;
@@ -381,7 +384,15 @@ begin
   return n;
 end;
 
--- Stage 2 order: RMW reads first among reads, then by age.
+-- An RMW read takes the age of its write, so it is older than every read
+-- accepted after the write's chunks and younger than every read before them.
+function RmwOlder(y : WEnt; z : REnt) : boolean;
+begin
+  if rd[z].kind = R_RMW then return wr[y].older[rd[z].owner]; endif;
+  return !rd[z].after[y];
+end;
+
+-- Stage 2 order: age.
 function Rank(d : boolean; x : Ent) : 0..2 * NUM_ENT - 1;
 var r : 0..2 * NUM_ENT - 1;
 begin
@@ -393,7 +404,6 @@ begin
     endfor;
   else
     if x >= RQ_DEPTH then return 2 * NUM_ENT - 1; endif;
-    if !s1_rmw[x] then r := NUM_ENT; endif;
     for z : REnt do
       if s1_rold[x][z] then r := r + 1; endif;
     endfor;
@@ -449,7 +459,6 @@ ruleset s : Scen do
       endfor;
     endfor;
     for e : REnt do
-      s1_rmw[e] := false;
       for x : REnt do s1_rold[e][x] := false; endfor;
     endfor;
     for w : WEnt do
@@ -485,7 +494,6 @@ ruleset send : boolean; wmode : boolean; other : 0..3 do
       found : 0..NUM_CAND;
       older_r : array [REnt] of array [REnt] of boolean;
       older_w : array [WEnt] of array [WEnt] of boolean;
-      rmw_now : array [REnt] of boolean;
   begin
     -- STAGE 1 SNAPSHOT, taken before this clock's updates
     for d : boolean do
@@ -505,7 +513,6 @@ ruleset send : boolean; wmode : boolean; other : 0..3 do
       endfor;
     endfor;
     for x : REnt do
-      rmw_now[x] := rd[x].kind = R_RMW;
       for z : REnt do
         older_r[x][z] := false;
         if rd[x].kind != R_FREE then older_r[x][z] := rd[x].older[z]; endif;
@@ -519,7 +526,7 @@ ruleset send : boolean; wmode : boolean; other : 0..3 do
     endfor;
 
     -- STAGE 2 from the registered snapshot: the two oldest ready pairs of
-    -- each direction, RMW reads first among reads
+    -- each direction
     for d : boolean do
       for j : 0..NUM_CAND-1 do
         undefine n_cand[d][j];
@@ -677,7 +684,14 @@ ruleset send : boolean; wmode : boolean; other : 0..3 do
         rd[e].owner := y;
         rd[e].head := false;
         rd[e].succ := RQ_DEPTH;
-        for z : REnt do rd[e].older[z] := rd[z].kind != R_FREE & z != e; endfor;
+        for x : WEnt do rd[e].after[x] := false; endfor;
+        for z : REnt do
+          rd[e].older[z] := false;
+          if rd[z].kind != R_FREE & z != e then
+            rd[e].older[z] := RmwOlder(y, z);
+            rd[z].older[e] := !RmwOlder(y, z);
+          endif;
+        endfor;
         for c : Col do
           rd[e].wait[c] := 0;
           for h : Half do rd[e].data[c][h] := 0; rd[e].expect[c][h] := 0; endfor;
@@ -767,6 +781,7 @@ ruleset send : boolean; wmode : boolean; other : 0..3 do
           ar_next[rd[e].id] := ar_next[rd[e].id] + 1;
           rd[e].succ := RQ_DEPTH;
           for z : REnt do rd[e].older[z] := rd[z].kind != R_FREE & z != e; endfor;
+          for x : WEnt do rd[e].after[x] := wr[x].valid; endfor;
           for c : Col do
             rd[e].wait[c] := 0;
             for h : Half do rd[e].data[c][h] := 0; rd[e].expect[c][h] := 0; endfor;
@@ -816,7 +831,6 @@ ruleset send : boolean; wmode : boolean; other : 0..3 do
     -- REGISTERS
     cand := n_cand;
     s1_ready := n_ready;
-    s1_rmw := rmw_now;
     s1_rold := older_r;
     s1_wold := older_w;
     grant2 := grant1;

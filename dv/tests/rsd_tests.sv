@@ -814,12 +814,21 @@ module rsd_tests #(
   // reserved read entries. A last round fills the read queue with unrelated
   // reads first and mixes whole writes in.
   task automatic partial_column_write(input int id, input logic [31:0] address, input bit whole);
+    logic [1023:0] d = random_beat();
+    beat_write(id, address, d, whole ? 32'hffff_ffff : 32'h0000_ffff);
+  endtask
+
+  function automatic logic [1023:0] random_beat();
+    for (int word = 0; word < 32; word++) random_beat[word*32+:32] = $urandom;
+  endfunction
+
+  // One beat of 32 bytes on the given byte lanes of its column
+  task automatic beat_write(input int id, input logic [31:0] address, input logic [1023:0] d,
+                            input logic [31:0] lanes);
     logic [1023:0] data[$];
     logic [127:0] strb[$];
-    logic [1023:0] d;
     logic [127:0] s = '0;
-    for (int word = 0; word < 32; word++) d[word*32+:32] = $urandom;
-    for (int lane = 0; lane < 32; lane++) s[address[6:5]*32+lane] = whole || (lane < 16);
+    s[address[6:5]*32+:32] = lanes;
     data.push_back(d);
     strb.push_back(s);
     tb_top.u_axi.write(id, address, 0, 5, INCR, data, strb);
@@ -1092,6 +1101,373 @@ module rsd_tests #(
     require_checked(32 * 128);
   endtask
 
+  // AGE CAP UNDER PARTIAL WRITES ON HOT BLOCKS
+  // Open policy, IDLE_CLOSE 0 and AGE_CAP 0 to 20 clocks above S, so a request is urgent almost as soon as
+  // it is accepted and the registers still give a bound. Reads and 32-byte writes go to a few rows of two or
+  // three banks per PC. Most writes are partial, some are whole, and whole chunk writes can merge. Idle gaps
+  // let refresh pull the banks in, and PHY updates come and go. The age checker fails a wait at the cap.
+  import "DPI-C" function longint rsd_age_service_time();
+
+  localparam logic [11:0] REG_AGE_CAP = 12'h0CC;
+  localparam logic [11:0] REG_IDLE_CLOSE = 12'h0D8;
+  localparam logic [31:0] CTRL_OPEN = 32'h4;
+  localparam int COUNTER_MERGES = 8;
+
+  logic [31:0] hot_columns[$];  // 32-byte columns
+  bit traffic_done;
+
+  function automatic void draw_hot_columns();
+    int used[$];
+    hot_columns.delete();
+    for (int pc = 0; pc < 2; pc++) begin
+      used.delete();
+      for (int b = $urandom_range(2, 3); b > 0; b--) begin
+        int bank, first_row;
+        bit taken;
+        do begin
+          bank = $urandom_range(NUM_BANKS - 1);
+          taken = 0;
+          foreach (used[k]) if (used[k] == bank) taken = 1;
+        end while (taken);
+        used.push_back(bank);
+        first_row = $urandom_range(1000, 30000);
+        for (int r = $urandom_range(2, 4); r > 0; r--) begin
+          logic [31:0] block = chunk_address(bank / 16, pc, (bank / 4) % 4, bank % 4, first_row + 37 * r,
+                                             $urandom_range(7));
+          for (int c = $urandom_range(1, 3); c > 0; c--) hot_columns.push_back(column(block, $urandom_range(3)).addr);
+        end
+      end
+    end
+  endfunction
+
+  // One beat of 32 bytes. A partial column has at least one strobe set and one clear.
+  task automatic lane_write(input int id, input logic [31:0] address, input bit whole);
+    logic [1023:0] d = random_beat();
+    logic [31:0] lanes = '1;
+    if (!whole) begin
+      do lanes = $urandom & ($urandom_range(1) ? $urandom : 32'hffff_ffff); while (lanes == '0 || lanes == '1);
+    end
+    beat_write(id, address, d, lanes);
+  endtask
+
+  task automatic hot_request(input int id, output bit partial_write);
+    logic [31:0] address = hot_columns[$urandom_range(hot_columns.size() - 1)];
+    int kind = $urandom_range(99);
+    partial_write = 0;
+    if (kind < 40) issue_read(id, column(address, 0));
+    else if (kind < 50) issue_read(id, chunk(address & ~32'h7f));
+    else if (kind < 80) begin
+      lane_write(id, address, 1'b0);
+      partial_write = 1;
+    end else if (kind < 90) lane_write(id, address, 1'b1);
+    else issue_write(id, chunk(address & ~32'h7f));
+  endtask
+
+  task automatic hot_updates();
+    while (!traffic_done) begin
+      clocks($urandom_range(300, 3000));
+      if (traffic_done) break;
+      tb_top.u_phy.phy_update($urandom_range(10, 300));
+    end
+  endtask
+
+  // RMWS and MERGES of both PCs
+  task automatic counter_sums(output longint unsigned rmws, output longint unsigned merges);
+    logic [31:0] data;
+    rmws = 0;
+    merges = 0;
+    for (int pc = 0; pc < 2; pc++) begin
+      reg_read(counter_offset(pc, COUNTER_RMWS), data);
+      rmws += data;
+      reg_read(counter_offset(pc, COUNTER_MERGES), data);
+      merges += data;
+    end
+  endtask
+
+  task automatic test_age_partial();
+    longint service;
+    int cap, bursts = 60;
+    longint unsigned requests = 0, partials = 0, rmws = 0, merges = 0;
+    start();
+    service = rsd_age_service_time();
+    if (service <= 0) begin
+      fail("tests", $sformatf("the age model gives no service time (%0d) at the reset registers", service));
+      return;
+    end
+    cap = int'(service) + $urandom_range(20);
+    reg_write(tb_top.REG_CTRL, CTRL_OPEN);
+    reg_write(REG_IDLE_CLOSE, 0);
+    reg_write(REG_AGE_CAP, 32'(cap));
+    counter_sums(rmws, merges);
+    draw_hot_columns();
+    note("tests", $sformatf("age_partial S %0d AGE_CAP %0d, %0d hot columns", service, cap, hot_columns.size()));
+    clocks($urandom_range(2000, 5000));
+
+    traffic_done = 0;
+    fork
+      hot_updates();
+      begin
+        for (int burst = 0; burst < bursts; burst++) begin
+          int count = $urandom_range(20, 150);
+          int read_limit = $urandom_range(QUEUE_DEPTH / 2, 2 * QUEUE_DEPTH);
+          int write_limit = $urandom_range(QUEUE_DEPTH / 2, 2 * QUEUE_DEPTH);
+          int gap = $urandom_range(0, 8);
+          for (int i = 0; i < count; i++) begin
+            bit partial_write;
+            while (tb_top.u_axi.pending() > 8 || rsd_model_reads_outstanding() > read_limit ||
+                   rsd_model_writes_outstanding() > write_limit)
+              @(posedge tb_top.clk);
+            hot_request($urandom_range(31), partial_write);
+            requests++;
+            if (partial_write) partials++;
+            clocks($urandom_range(gap));
+          end
+          case ($urandom_range(3))
+            0: begin
+              wait_idle();
+              clocks($urandom_range(500, 4000));
+            end
+            1: clocks($urandom_range(10, 400));
+            default: ;
+          endcase
+        end
+        traffic_done = 1;
+      end
+    join
+    wait_idle();
+
+    begin
+      longint unsigned rmws_end, merges_end;
+      counter_sums(rmws_end, merges_end);
+      rmws = rmws_end - rmws;
+      merges = merges_end - merges;
+    end
+    $display("MEASURE age_partial requests %0d partial writes %0d rmws %0d merges %0d S %0d cap %0d", requests,
+             partials, rmws, merges, service, cap);
+    if (rmws == 0) fail("tests", "no read-merge-write read was counted");
+    if (merges == 0) fail("tests", "no write merged");
+    expect_no_errors("after partial writes on hot blocks");
+    require_checked(20000);
+  endtask
+
+  // PORT TURNS BETWEEN READS AND PARTIAL WRITES
+  // One side streams to PC0 and keeps its own queue full, while single requests of the other side, to bank
+  // groups 2 and 3 of PC0, must each be taken within FAIR_BOUND clocks. A read is timed from its AR handshake
+  // to its last R beat, a write from its AW handshake to its B. Both tests also run a part with RMW_RESERVE
+  // at 1.
+  // A write has its B once its chunk is accepted, so writes without B wait at the queue port. Open reads
+  // include those in the queue, so twice QUEUE_DEPTH of them leave at least QUEUE_DEPTH waiting at the port.
+  localparam int FAIR_BOUND = 200;
+
+  bit fair_watch = 0;
+  longint unsigned fair_ar_clock = 0;
+  longint unsigned fair_r_clock = 0;
+  longint unsigned fair_rd_clock = 0;
+  int fair_rd_bank = -1;
+  int fair_rd_col = -1;
+  int fair_rmw_keys[$];  // bank and column of each RMW read still to come
+  longint unsigned fair_aw_clocks[$];
+  longint unsigned fair_write_waits[$];
+  longint unsigned fair_write_backlog = 0;  // AW without B at the last AR handshake
+  longint unsigned fair_read_backlog = 0;  // AR without last R at the last AW handshake
+
+  always @(posedge tb_top.clk) begin
+    int bank, col;
+    if (tb_top.rst_n && fair_watch) begin
+      if (tb_top.s_axi_arvalid && tb_top.s_axi_arready) begin
+        fair_ar_clock = cycle;
+        fair_write_backlog = tb_top.u_axi.aw_count - tb_top.u_axi.b_count;
+      end
+      if (tb_top.s_axi_rvalid && tb_top.s_axi_rready && tb_top.s_axi_rlast) fair_r_clock = cycle;
+      if (tb_top.s_axi_awvalid && tb_top.s_axi_awready) begin
+        fair_aw_clocks.push_back(cycle);
+        fair_read_backlog = tb_top.u_axi.ar_count - tb_top.u_axi.r_last_count;
+      end
+      if (tb_top.s_axi_bvalid && tb_top.s_axi_bready && fair_aw_clocks.size() > 0)
+        fair_write_waits.push_back(cycle - fair_aw_clocks.pop_front());
+      for (int port = 0; port < 2; port++) begin
+        if (tb_top.phy_col_valid[port] && !tb_top.phy_col_write[port]) begin
+          bank = int'(tb_top.phy_col_sid[port*2+:2]) * 16 + int'(tb_top.phy_col_bg[port*2+:2]) * 4 +
+              int'(tb_top.phy_col_ba[port*2+:2]);
+          col = int'(tb_top.phy_col_col[port*5+:5]);
+          if (bank == fair_rd_bank && col == fair_rd_col && fair_rd_clock < fair_ar_clock) fair_rd_clock = cycle;
+          for (int k = 0; k < fair_rmw_keys.size(); k++)
+            if (fair_rmw_keys[k] == bank * 32 + col) begin
+              fair_rmw_keys.delete(k);
+              break;
+            end
+        end
+      end
+    end
+  end
+
+  // Partial writes of 32 bytes to two rows of each bank of groups 0 and 1, keeping four at the master
+  task automatic partial_stream(input int sid);
+    int id = 0;
+    while (!traffic_done) begin
+      int bank = $urandom_range(7);
+      if (tb_top.u_axi.aw_queue.size() >= 4) begin
+        @(posedge tb_top.clk);
+        continue;
+      end
+      lane_write(id, column(chunk_address(sid, 0, bank / 4, bank % 4, 700 + $urandom_range(1), $urandom_range(7)),
+                            $urandom_range(3)).addr, 1'b0);
+      id = (id + 1) % 64;
+    end
+  endtask
+
+  // Reads of 32 and 128 bytes to two rows of each bank of groups 0 and 1, keeping eight at the master
+  task automatic read_stream(input int sid);
+    int id = 0;
+    while (!traffic_done) begin
+      logic [31:0] block;
+      int bank = $urandom_range(7);
+      if (tb_top.u_axi.ar_queue.size() >= 8) begin
+        @(posedge tb_top.clk);
+        continue;
+      end
+      block = chunk_address(sid, 0, bank / 4, bank % 4, 900 + $urandom_range(1), $urandom_range(7));
+      if ($urandom_range(1)) issue_read(id, chunk(block));
+      else issue_read(id, column(block, $urandom_range(3)));
+      id = (id + 1) % 64;
+    end
+  endtask
+
+  task automatic test_fair_reads();
+    int rounds = 160, worst = 0, worst_rd = 0, pressed = 0, late = 0, fewest = 64;
+    int sid = $urandom_range(NUM_SIDS - 1);
+    longint unsigned rmws_before;
+    logic [31:0] data;
+    start();
+    reg_read(counter_offset(0, COUNTER_RMWS), data);
+    rmws_before = data;
+    fair_watch = 1;
+    traffic_done = 0;
+    fork
+      partial_stream(sid);
+      begin
+        clocks(500);
+        for (int i = 0; i < rounds; i++) begin
+          logic [31:0] address;
+          int bank = 8 + i % 8, wait_clocks = 0, position = i % 8, word = $urandom_range(3);
+          longint unsigned reads_before = tb_top.u_axi.r_last_count;
+          if (i == rounds / 2) reg_write(REG_RMW_RESERVE, 1);
+          address = column(chunk_address(sid, 0, bank / 4, bank % 4, 3000 + i, position), word).addr;
+          fair_rd_bank = sid * 16 + bank;
+          fair_rd_col = position * 4 + word;
+          issue_read(100 + i % 64, column(address, 0));
+          while (tb_top.u_axi.r_last_count == reads_before && wait_clocks < 20 * FAIR_BOUND) begin
+            @(posedge tb_top.clk);
+            wait_clocks++;
+          end
+          if (tb_top.u_axi.r_last_count == reads_before) begin
+            fail("tests", $sformatf("read %0d at %08x not answered within %0d clocks beside partial writes", i,
+                                    address, 20 * FAIR_BOUND));
+            break;
+          end
+          if (fair_write_backlog >= QUEUE_DEPTH) pressed++;
+          if (int'(fair_write_backlog) < fewest) fewest = int'(fair_write_backlog);
+          if (int'(fair_r_clock - fair_ar_clock) > worst) worst = int'(fair_r_clock - fair_ar_clock);
+          if (fair_rd_clock > fair_ar_clock && int'(fair_rd_clock - fair_ar_clock) > worst_rd)
+            worst_rd = int'(fair_rd_clock - fair_ar_clock);
+          if (fair_r_clock - fair_ar_clock > FAIR_BOUND) begin
+            late++;
+            fail("tests", $sformatf(
+                 "read %0d at %08x: AR in clock %0d, last R in clock %0d (%0d clocks, bound %0d), RD in clock %0d, %0d writes without B at its AR",
+                 i, address, fair_ar_clock, fair_r_clock, fair_r_clock - fair_ar_clock, FAIR_BOUND,
+                 fair_rd_clock, fair_write_backlog));
+          end
+          clocks($urandom_range(40));
+        end
+        traffic_done = 1;
+      end
+    join
+    wait_idle();
+    fair_watch = 0;
+    reg_read(counter_offset(0, COUNTER_RMWS), data);
+    $display("MEASURE fair_reads worst AR to last R %0d clocks, AR to RD %0d, bound %0d, %0d of %0d reads late, %0d met %0d or more writes without B (fewest %0d), %0d RMW reads",
+             worst, worst_rd, FAIR_BOUND, late, rounds, pressed, QUEUE_DEPTH, fewest, data - rmws_before);
+    if (pressed < rounds / 2)
+      fail("tests", $sformatf("only %0d of %0d reads met %0d or more writes without B", pressed, rounds, QUEUE_DEPTH));
+    expect_no_errors("after reads beside partial writes");
+    require_checked(rounds * 32);
+  endtask
+
+  // The next round waits for the RMW read of every write of the round, and the clocks of its data and merge,
+  // so each write finds a read entry free for its RMW read and waits for the port alone.
+  task automatic test_fair_partials();
+    int rounds = 120, worst = 0, pressed = 0, late = 0, timed = 0, worst_rmw = 0, fewest = 128;
+    int sid = $urandom_range(NUM_SIDS - 1);
+    logic [31:0] written[$];
+    start();
+    fair_watch = 1;
+    traffic_done = 0;
+    fork
+      read_stream(sid);
+      begin
+        clocks(500);
+        for (int i = 0; i < rounds; i++) begin
+          int writes = (i >= 2 * rounds / 3) ? 2 : 1, wait_clocks = 0;
+          longint unsigned writes_before = tb_top.u_axi.b_count;
+          if (i == rounds / 3) reg_write(REG_RMW_RESERVE, 1);
+          if (i == 2 * rounds / 3) reg_write(REG_RMW_RESERVE, 2);
+          fair_write_waits.delete();
+          fair_rmw_keys.delete();
+          for (int k = 0; k < writes; k++) begin
+            int bank = 8 + (2 * i + k) % 8, position = $urandom_range(7), word = $urandom_range(3);
+            logic [31:0] address = column(chunk_address(sid, 0, bank / 4, bank % 4, 4000 + i, position), word).addr;
+            lane_write(200 + k, address, 1'b0);
+            written.push_back(address);
+            fair_rmw_keys.push_back((sid * 16 + bank) * 32 + position * 4 + word);
+          end
+          while (tb_top.u_axi.b_count < writes_before + writes && wait_clocks < 20 * FAIR_BOUND) begin
+            @(posedge tb_top.clk);
+            wait_clocks++;
+          end
+          if (tb_top.u_axi.b_count < writes_before + writes) begin
+            fail("tests", $sformatf("partial write %0d has no B within %0d clocks beside a read stream", i,
+                                    20 * FAIR_BOUND));
+            break;
+          end
+          if (fair_read_backlog >= 2 * QUEUE_DEPTH) pressed++;
+          if (int'(fair_read_backlog) < fewest) fewest = int'(fair_read_backlog);
+          foreach (fair_write_waits[k]) begin
+            timed++;
+            if (int'(fair_write_waits[k]) > worst) worst = int'(fair_write_waits[k]);
+            if (fair_write_waits[k] > FAIR_BOUND) begin
+              late++;
+              fail("tests", $sformatf("partial write %0d.%0d: B %0d clocks after its AW (bound %0d), %0d reads open at its AW",
+                                      i, k, fair_write_waits[k], FAIR_BOUND, fair_read_backlog));
+            end
+          end
+          while (fair_rmw_keys.size() > 0 && wait_clocks < AGE_CAP_CLOCKS) begin
+            @(posedge tb_top.clk);
+            wait_clocks++;
+          end
+          if (fair_rmw_keys.size() > 0) begin
+            fail("tests", $sformatf("round %0d: %0d RMW reads not on the port %0d clocks after the AW", i,
+                                    fair_rmw_keys.size(), wait_clocks));
+            break;
+          end
+          if (wait_clocks > worst_rmw) worst_rmw = wait_clocks;
+          clocks(30 + $urandom_range(40));
+        end
+        traffic_done = 1;
+      end
+    join
+    wait_idle();
+    fair_watch = 0;
+    $display("MEASURE fair_partials worst AW to B %0d clocks, bound %0d, %0d of %0d writes late, %0d of %0d rounds met %0d or more open reads (fewest %0d), RMW reads within %0d clocks",
+             worst, FAIR_BOUND, late, timed, pressed, rounds, 2 * QUEUE_DEPTH, fewest, worst_rmw);
+    if (timed == 0) fail("tests", "no partial write was timed");
+    if (pressed < rounds / 2)
+      fail("tests", $sformatf("only %0d of %0d rounds met %0d or more open reads", pressed, rounds, 2 * QUEUE_DEPTH));
+    foreach (written[i]) issue_read(40 + i % 16, column(written[i], 0));
+    wait_idle();
+    expect_no_errors("after partial writes beside a read stream");
+    require_checked(written.size() * 32);
+  endtask
+
   // DISPATCH
   task automatic run(input string name);
     case (name)
@@ -1113,6 +1489,9 @@ module rsd_tests #(
       "partial_full": test_partial_full();
       "sr_race": test_sr_race();
       "reset_first": test_reset_first();
+      "age_partial": test_age_partial();
+      "fair_reads": test_fair_reads();
+      "fair_partials": test_fair_partials();
       default: fail("tests", {"unknown test ", name});
     endcase
   endtask

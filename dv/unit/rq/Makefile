@@ -9,9 +9,9 @@ SOURCES := $(ROOT)/dv/unit/rq/tb_rq.sv $(ROOT)/dv/bind/rsd_rq_checker.sv $(RTL)
 FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style -I$(ROOT)/rtl/include --top-module tb_rq \
   -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
 
-DIRECTED_8 := o1 o3 age_hold age_count reserve_depth reserve_max
-DIRECTED_32 := o1 o2 o3 age_hold age_count reserve_depth reserve_max
-RANDOM := random random_partial random_spread
+DIRECTED_8 := o1 o3 age_hold age_count reserve_depth reserve_max rmw_first partial_stream read_stream
+DIRECTED_32 := o1 o2 o3 age_hold age_count reserve_depth reserve_max rmw_first partial_stream read_stream
+RANDOM := random random_partial random_spread random_reserve
 
 .PHONY: run build clean
 

@@ -134,6 +134,21 @@ module tb_rq;
   int reads_accepted = 0;
   int reads_drained = 0;
   int writes_accepted = 0;
+  bit drain_slow = 1'b0;  // drain in about one clock of eight
+  bit order_check = 1'b0;  // every write chunk of the test has its own chunk address
+
+  // RMW READ ORDER
+  // With order_check set, a partial write chunk is owed an RMW read until one is allocated for its
+  // chunk address, and no read may be accepted while one is owed.
+  bit rmw_owed[longint];
+  longint rd_accept_cycle[QUEUE_DEPTH];
+  longint wr_accept_cycle = -1;
+  longint rd_offer_cycle = 0;  // first clock the current chunk is offered (streams only)
+  longint wr_offer_cycle = 0;
+  int rd_wait_worst = 0;  // clocks from offer to acceptance
+  int wr_wait_worst = 0;
+  longint rmw_take_cycle[QUEUE_DEPTH];
+  int rmw_take_wentry[QUEUE_DEPTH];
 
   function automatic void fail(string msg);
     errors++;
@@ -158,6 +173,10 @@ module tb_rq;
   int last_version[int];  // newest version seen on the PHY
   col_t dram_hist[int][$];  // WR data in command order
   int dram_filled[int];
+
+  function automatic longint chunk_key(int bank, int row, int chunk);
+    return (longint'(bank) * (1 << ROW_W) + row) * 8 + chunk;
+  endfunction
 
   function automatic col_t shadow_get(int key);
     if (shadow.exists(key)) return shadow[key];
@@ -380,6 +399,14 @@ module tb_rq;
       if (axi_wr_valid && rq_wr_ready) begin
         writes_accepted++;
         last_progress = cyc;
+        wr_accept_cycle = cyc;
+        if (cyc - wr_offer_cycle > wr_wait_worst) wr_wait_worst = int'(cyc - wr_offer_cycle);
+        if (order_check) begin
+          for (int column = 0; column < COLS; column++) begin
+            if (wr_cur.mask[column] && !(&wr_cur.strb[column*RSD_COL_BYTES+:RSD_COL_BYTES]))
+              rmw_owed[chunk_key(wr_cur.bank, wr_cur.row, wr_cur.chunk)] = 1'b1;
+          end
+        end
         for (int column = 0; column < COLS; column++) begin
           if (wr_cur.mask[column]) begin
             automatic int   key = col_key(wr_cur.bank, wr_cur.row, wr_cur.chunk, column);
@@ -400,6 +427,9 @@ module tb_rq;
         reads_accepted++;
         last_progress = cyc;
         if (rd_tracked[entry]) fail($sformatf("read entry %0d allocated twice", entry));
+        if (rmw_owed.size() > 0) fail($sformatf("read entry %0d accepted while an RMW read is owed", entry));
+        rd_accept_cycle[entry] = cyc;
+        if (cyc - rd_offer_cycle > rd_wait_worst) rd_wait_worst = int'(cyc - rd_offer_cycle);
         rd_tracked[entry] = 1'b1;
         rd_mask_t[entry]  = rd_cur.mask;
         rd_bank_t[entry]  = rd_cur.bank;
@@ -462,7 +492,7 @@ module tb_rq;
       end
       drain_grant_valid = 1'b0;
       axi_drain_valid <= 1'b0;
-      if (drain_en && (greedy || $urandom_range(3) != 0)) begin
+      if (drain_en && (greedy || $urandom_range(3) != 0) && (!drain_slow || $urandom_range(7) == 0)) begin
         automatic int pick = -1;
         automatic int start = greedy ? 0 : $urandom_range(QUEUE_DEPTH - 1);
         for (int offset = 0; offset < QUEUE_DEPTH; offset++) begin
@@ -485,7 +515,12 @@ module tb_rq;
       if (rmw_alloc_valid && rq_rmw_ready) begin
         rmw_map_valid[rq_rmw_rentry]  = 1'b1;
         rmw_map_wentry[rq_rmw_rentry] = rmw_alloc_wentry;
+        rmw_take_cycle[rq_rmw_rentry] = cyc;
+        rmw_take_wentry[rq_rmw_rentry] = rmw_alloc_wentry;
         rmw_seen++;
+        rmw_owed.delete(chunk_key(rq_wr_bank[rmw_alloc_wentry*RSD_BANK_W+:RSD_BANK_W],
+                                  rq_wr_row[rmw_alloc_wentry*ROW_W+:ROW_W],
+                                  rq_wr_chunk[rmw_alloc_wentry*RSD_CHUNK_W+:RSD_CHUNK_W]));
       end
       rmw_copy_valid <= 1'b0;
       begin
@@ -500,15 +535,17 @@ module tb_rq;
           rmw_map_valid[copy] = 1'b0;
         end
       end
+      // The write taken this clock still shows as partial, so it is left out of the next pick on
+      // both sides of the age compare, as rsd_rmw does.
       rmw_alloc_valid <= 1'b0;
       if (rmw_en) begin
         automatic int oldest = -1;
+        automatic logic [QUEUE_DEPTH-1:0] candidate = rq_wr_part;
+        if (rmw_alloc_valid && rq_rmw_ready) candidate[rmw_alloc_wentry] = 1'b0;
         for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-          automatic
-          bit
-          is_oldest = rq_wr_part[entry] && !(rmw_alloc_valid && rq_rmw_ready && rmw_alloc_wentry == entry);
+          automatic bit is_oldest = candidate[entry];
           for (int other = 0; other < QUEUE_DEPTH; other++) begin
-            if (other != entry && rq_wr_part[other] && rq_wr_older[entry*QUEUE_DEPTH+other])
+            if (other != entry && candidate[other] && rq_wr_older[entry*QUEUE_DEPTH+other])
               is_oldest = 1'b0;
           end
           if (is_oldest && oldest < 0) oldest = entry;
@@ -668,10 +705,12 @@ module tb_rq;
         if (!rd_busy && rd_q.size() > 0) begin
           rd_cur  = rd_q.pop_front();
           rd_busy = 1'b1;
+          rd_offer_cycle = cyc + 1;
         end
         if (!wr_busy && wr_q.size() > 0) begin
           wr_cur  = wr_q.pop_front();
           wr_busy = 1'b1;
+          wr_offer_cycle = cyc + 1;
         end
       end
       axi_rd_valid <= rd_busy;
@@ -737,8 +776,8 @@ module tb_rq;
       end
     end
     $display(
-        "INFO %s: reads %0d, writes %0d, merges %0d, forwards %0d, RMW reads %0d, hold clocks %0d",
-        test_name, reads_accepted, writes_accepted, merge_seen, forward_seen, rmw_seen, hold_seen);
+        "INFO %s: reads %0d, writes %0d, merges %0d, forwards %0d, RMW reads %0d, hold clocks %0d, clocks %0d",
+        test_name, reads_accepted, writes_accepted, merge_seen, forward_seen, rmw_seen, hold_seen, cyc);
     if (errors == 0) begin
       $display("PASS %s", test_name);
       $finish;
@@ -843,9 +882,8 @@ module tb_rq;
     wait_idle();
   endtask
 
-  // W_p and W4 are partial writes of one column with a read between them, so
-  // W4 cannot merge. The RMW read of W_p is allocated only after W4 exists and
-  // must not wait for it.
+  // W_p and W4 are partial writes of one column with a read between them, so W4 cannot merge. R1 is
+  // held while W_p owes its RMW read, and that RMW read must not wait for W4.
   task automatic test_o1();
     row_cmd_pct = 0;
     ordered_mode = 1'b1;
@@ -858,10 +896,13 @@ module tb_rq;
     ordered_q.push_back(make_read(0, 0, 0, 4'b0010));  // R1
     ordered_q.push_back(make_write(0, 0, 0, 0, 3, 0, 0));  // W4, high half
     ordered_q.push_back(make_read(0, 0, 0, 4'b0010));  // R2
+    wait_accepted(3);
+    wait_clocks(20);
+    if (reads_accepted != 1) fail("R1 was accepted before the RMW read of W_p");
+    rmw_en = 1'b1;
     wait_accepted(6);
     wait_clocks(4);
     if (merge_seen != 0) fail("W4 merged into W_p");
-    rmw_en = 1'b1;
     sched_rd_en = 1'b1;
     wait_clocks(30);
     sched_wr_en = 1'b1;
@@ -933,8 +974,8 @@ module tb_rq;
   // cap. The queue checker compares every urgent bit and the age-cap error with its own count of the
   // clocks without the hold, so this test only makes sure that both were exercised.
   task automatic test_age_count();
-    cfg_urgent_age = 14'd24;
-    cfg_age_cap = 14'd48;
+    cfg_urgent_age = 14'd16;
+    cfg_age_cap = 14'd24;
     age_err_allowed = 1'b1;
     age_hold_random = 1'b1;
     row_cmd_pct = 4;
@@ -966,6 +1007,148 @@ module tb_rq;
     disable fork;
     if (reads_accepted == 0) fail("no AXI read accepted");
     if (rmw_seen == 0) fail("no RMW read");
+  endtask
+
+  // A partial write and four reads are offered in the same clock. Every read is accepted after the
+  // write's RMW read, the age matrix ranks that RMW read older than each of them, and the RMW read
+  // turns urgent in the same clock as its write.
+  task automatic test_rmw_first();
+    int urgent_age = 60;
+    int rmw_entry = -1;
+    int wentry = -1;
+    longint wr_rise = -1;
+    longint rmw_rise = -1;
+    row_cmd_pct = 0;
+    sched_rd_en = 1'b0;
+    sched_wr_en = 1'b0;
+    order_check = 1'b1;
+    cfg_urgent_age = urgent_age;
+    wr_q.push_back(make_write(0, 0, 0, 0, 2, 0, 0));
+    rd_q.push_back(make_read(0, 0, 0, 4'b0010));
+    rd_q.push_back(make_read(1, 0, 0, 4'b0001));
+    rd_q.push_back(make_read(2, 1, 3, 4'b1111));
+    rd_q.push_back(make_read(0, 0, 0, 4'b0011));
+    repeat (3 * urgent_age) begin
+      @(posedge clk);
+      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+        if (rmw_entry < 0 && rmw_map_valid[entry]) begin
+          rmw_entry = entry;
+          wentry = rmw_take_wentry[entry];
+        end
+      end
+      if (wentry >= 0 && wr_rise < 0 && rq_wr_urgent[wentry]) wr_rise = cyc;
+      if (rmw_entry >= 0 && rmw_rise < 0 && rq_rd_urgent[rmw_entry]) rmw_rise = cyc;
+    end
+    if (reads_accepted != 4 || writes_accepted != 1) fail("the write and the four reads were not all accepted");
+    if (rmw_entry < 0) begin
+      fail("no RMW read was allocated");
+    end else begin
+      $display("INFO rmw_first: write accepted in clock %0d, RMW read in %0d, write and RMW read urgent in %0d and %0d",
+               wr_accept_cycle, rmw_take_cycle[rmw_entry], wr_rise, rmw_rise);
+      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+        if (rd_tracked[entry]) begin
+          if (rd_accept_cycle[entry] <= rmw_take_cycle[rmw_entry])
+            fail($sformatf("read entry %0d was allocated before the RMW read", entry));
+          if (!rq_rd_older[entry*QUEUE_DEPTH+rmw_entry] || rq_rd_older[rmw_entry*QUEUE_DEPTH+entry])
+            fail($sformatf("the age matrix does not rank the RMW read older than read entry %0d", entry));
+        end
+      end
+      if (wr_rise < 0 || rmw_rise != wr_rise) fail("the RMW read did not turn urgent with its write");
+    end
+    sched_rd_en = 1'b1;
+    sched_wr_en = 1'b1;
+    wait_idle();
+  endtask
+
+  // A partial write's RMW read is allocated four clocks after the write is accepted (two clocks of
+  // hazard decision, the agent's registered request, the handshake), so a read held for it is
+  // accepted RMW_LATENCY clocks after the write. Owed RMW reads are allocated one per clock, so
+  // writes accepted earlier add nothing.
+  localparam int RMW_LATENCY = 5;
+
+  // With reads granted first, a read entry is held from its allocation through two clocks of hazard
+  // decision, the grant, the read latency, the done flag, the copy or drain and the release, and the
+  // freed entry is picked one clock later.
+  localparam int ENTRY_HOLD = RD_LATENCY + 9;
+
+  // Partial writes to chunks of their own are offered back to back while single reads arrive. A
+  // read gives its first clock to a partial write at most once, and no partial write is taken while
+  // it waits after that, so it waits for the RMW reads owed by then, RMW_LATENCY clocks. When the
+  // stream has taken every read entry, those RMW reads may take the last free ones, and the read
+  // then also waits for an RMW read entry to be freed, ENTRY_HOLD clocks.
+  localparam int READ_BOUND = RMW_LATENCY + ENTRY_HOLD;
+
+  task automatic test_partial_stream();
+    int writes = 8 * QUEUE_DEPTH;
+    int reads = 0;
+    order_check = 1'b1;
+    greedy = 1'b1;
+    write_pct = 0;
+    row_cmd_pct = 0;
+    for (int index = 0; index < writes; index++) wr_q.push_back(make_write(index % 4, index, 0, 2, 1, 0, 0));
+    wait_clocks(10);
+    while (wr_q.size() > 2 * QUEUE_DEPTH) begin
+      rd_q.push_back(make_read(7, 1000 + reads, 0, 4'b0001));
+      reads++;
+      while (rd_q.size() > 0 || rd_busy) @(posedge clk);
+      wait_clocks(3);
+    end
+    $display("INFO partial_stream: %0d reads waited at most %0d clocks (bound %0d), %0d partial writes",
+             reads, rd_wait_worst, READ_BOUND, writes_accepted);
+    if (reads < 4) fail("the partial write stream ended before four reads");
+    if (rd_wait_worst > READ_BOUND) fail($sformatf("a read waited %0d clocks, bound %0d", rd_wait_worst, READ_BOUND));
+    wait_idle();
+  endtask
+
+  // Reads to chunks of their own are offered every clock while partial writes arrive one at a time,
+  // each up to eight clocks after the last was accepted. A partial write is held off by a read that
+  // has already waited, which is accepted within READ_BOUND clocks as in partial_stream, and by the
+  // reserve, which a read entry freed within ENTRY_HOLD clocks ends. An RMW fill of the write buffer
+  // blocks the write for one more clock, in which the read yields for nothing and so goes next.
+  localparam int WRITE_BOUND = READ_BOUND + ENTRY_HOLD + 2;
+
+  task automatic test_read_stream();
+    int writes = 0;
+    order_check = 1'b1;
+    greedy = 1'b1;
+    write_pct = 0;
+    row_cmd_pct = 0;
+    for (int index = 0; index < 40 * QUEUE_DEPTH; index++)
+      rd_q.push_back(make_read(index % 4, 2000 + index % 64, index % 8, 4'b0001));
+    wait_clocks(10);
+    while (rd_q.size() > 2 * QUEUE_DEPTH) begin
+      wr_q.push_back(make_write(5, 3000 + writes, 0, 2, 1, 0, 0));
+      writes++;
+      while (wr_q.size() > 0 || wr_busy) @(posedge clk);
+      wait_clocks($urandom_range(8));
+    end
+    $display("INFO read_stream: %0d partial writes waited at most %0d clocks (bound %0d), %0d reads",
+             writes, wr_wait_worst, WRITE_BOUND, reads_accepted);
+    if (writes < 4) fail("the read stream ended before four writes");
+    if (wr_wait_worst > WRITE_BOUND)
+      fail($sformatf("a partial write waited %0d clocks, bound %0d", wr_wait_worst, WRITE_BOUND));
+    wait_idle();
+  endtask
+
+  // Random partial writes with a reserve of one and a slow drain, so that read entries run short. The
+  // queue checker asserts that free read entries never fall below the RMW reads owed. This test makes
+  // sure that the two met.
+  task automatic test_random_reserve();
+    int tight = 0;
+    cfg_rmw_reserve = 1;
+    partial_pct = 60;
+    drain_slow = 1'b1;
+    fork
+      test_random(1500);
+      forever begin
+        @(posedge clk);
+        if (dut.u_rq_checker.owed_count > 0 && dut.u_rq_checker.free_count == dut.u_rq_checker.owed_count)
+          tight++;
+      end
+    join_any
+    disable fork;
+    $display("INFO random_reserve: %0d clocks with every free read entry owed to an RMW read", tight);
+    if (tight == 0) fail("free read entries never came down to the RMW reads owed");
   endtask
 
   initial begin
@@ -1005,6 +1188,10 @@ module tb_rq;
       "age_count": test_age_count();
       "reserve_depth": test_reserve(QUEUE_DEPTH);
       "reserve_max": test_reserve(2 * QUEUE_DEPTH - 1);
+      "rmw_first": test_rmw_first();
+      "partial_stream": test_partial_stream();
+      "read_stream": test_read_stream();
+      "random_reserve": test_random_reserve();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -10,7 +10,8 @@ CHECKER := $(ROOT)/dv/bind/rsd_sched_checker.sv $(ROOT)/dv/bind/rsd_sched_formal
 TESTS := closed_random closed_hot closed_refresh closed_writes open_random open_refresh \
 	adaptive_random adaptive_hot adaptive_stream adaptive_mixed open_stream_refresh \
 	closed_blocked policy3_random urgent_hits_write urgent_hits_read \
-	reset_traffic short_ras0 short_ras1 short_ras2 forced_burst rcd_livelock rcd_sweep late_act
+	reset_traffic short_ras0 short_ras1 short_ras2 forced_burst rcd_livelock rcd_sweep late_act \
+	urgent_rmw_order
 SEEDS := 1 2
 
 # Flops start from random values, so nothing may rely on an initial value.

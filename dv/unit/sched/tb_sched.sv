@@ -22,7 +22,7 @@ module tb_sched;
   int write_percent;
   int partial_percent;  // writes that wait for an RMW fill
   int block_percent;  // columns held by an ordering hazard for a while
-  int rmw_percent;
+  int rmw_percent;  // partial writes filled by an RMW read of the read queue
   int hold_percent;
   int urgent_age;
   int watchdog;
@@ -52,6 +52,7 @@ module tb_sched;
   int request_limit;  // requests per run of traffic, 0 for no limit
   int rcd_sweep[$];  // tRCD values run one after another, each after a reset
   longint min_late_acts;
+  int rmw_rounds;  // rounds of the directed RMW order test, 0 for random traffic
 
   // CLOCK AND RESET
   logic clk;
@@ -76,7 +77,6 @@ module tb_sched;
   logic [QUEUE_DEPTH-1:0] rq_rd_hit;
   logic [QUEUE_DEPTH*QUEUE_DEPTH-1:0] rq_rd_older;
   logic [QUEUE_DEPTH-1:0] rq_rd_urgent;
-  logic [QUEUE_DEPTH-1:0] rq_rd_rmw;
   logic [QUEUE_DEPTH*COLS-1:0] rq_wr_pend;
   logic [QUEUE_DEPTH*COLS-1:0] rq_wr_issue;
   logic [QUEUE_DEPTH*RSD_BANK_W-1:0] rq_wr_bank;
@@ -153,7 +153,6 @@ module tb_sched;
       .rq_rd_hit(rq_rd_hit),
       .rq_rd_older(rq_rd_older),
       .rq_rd_urgent(rq_rd_urgent),
-      .rq_rd_rmw(rq_rd_rmw),
       .rq_wr_pend(rq_wr_pend),
       .rq_wr_issue(rq_wr_issue),
       .rq_wr_bank(rq_wr_bank),
@@ -299,6 +298,10 @@ module tb_sched;
     longint alloc_at;
     longint seq;
     bit rmw;
+    int owner;  // write entry an RMW read fills
+    bit fill_wait;  // write waits for its RMW read
+    longint after_seq;  // read that must finish first, -1 for none
+    bit hazard;  // columns wait for that read, as for an ordering hazard
     longint free_at;  // read entry stays until its data drains
   } entry_t;
 
@@ -311,6 +314,7 @@ module tb_sched;
   longint issued_writes;
   longint lone_reads;  // read columns to the other row of a hot-row test
   longint allocated;
+  longint rmw_reads;
   longint turnarounds;
   longint row_hits;
   int last_act_row[NUM_BANKS];
@@ -361,14 +365,59 @@ module tb_sched;
         clock_count + $urandom_range(20, 120) : 0;
     e.alloc_at = clock_count;
     e.seq = next_seq++;
-    e.rmw = !is_write && ($urandom_range(0, 99) < rmw_percent);
+    e.rmw = 0;
+    e.owner = -1;
+    e.fill_wait = 0;
+    e.after_seq = -1;
+    e.hazard = 0;
     e.free_at = -1;
     allocated++;
     return e;
   endfunction
 
+  // RMW READS
+  // An RMW read covers the columns of its write chunk and takes the write's age, as rsd_rq gives it,
+  // so it goes before every read accepted after that chunk. The write waits for its fill until the
+  // last column of the read has issued.
+  localparam longint NEVER = longint'(1) << 62;
+  localparam int FILL_CLOCKS = 2;
+
+  function automatic bit read_pending(longint seq);
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      if (rd_q[e].valid && !rd_q[e].rmw && rd_q[e].seq == seq && rd_q[e].pend != 0) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic int add_rmw_read(int write_entry);
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      if (!rd_q[e].valid) begin
+        rd_q[e] = wr_q[write_entry];
+        rd_q[e].rmw = 1;
+        rd_q[e].owner = write_entry;
+        rd_q[e].ready_at = 0;
+        for (int p = 0; p < COLS; p++) begin
+          rd_q[e].blocked_until[p] = ($urandom_range(0, 99) < block_percent) ?
+              clock_count + $urandom_range(1, 60) : 0;
+        end
+        wr_q[write_entry].fill_wait = 1;
+        wr_q[write_entry].ready_at = NEVER;
+        rmw_reads++;
+        return e;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void add_write(int write_entry);
+    wr_q[write_entry] = new_entry(1);
+    if (wr_q[write_entry].ready_at != 0 && $urandom_range(0, 99) < rmw_percent)
+      void'(add_rmw_read(write_entry));
+  endfunction
+
   function automatic bit can_issue(entry_t e, int p);
-    return e.valid && e.pend[p] && clock_count >= e.blocked_until[p] && clock_count >= e.ready_at;
+    return e.valid && e.pend[p] && clock_count >= e.blocked_until[p] && clock_count >= e.ready_at &&
+        !(e.hazard && read_pending(e.after_seq));
   endfunction
 
   // Auto-precharge only on the column that leaves its entry with nothing pending. Under the closed
@@ -503,9 +552,15 @@ module tb_sched;
       if (rd_q[e].chunk != sc_col_col[slot*RSD_COL_W+RSD_POS_W+:RSD_CHUNK_W])
         fail("read chunk mismatch");
       if (last_act_row[b] != rd_q[e].row) fail($sformatf("read to bank %0d row mismatch", b));
+      if (rd_q[e].after_seq >= 0 && read_pending(rd_q[e].after_seq))
+        fail($sformatf("read entry %0d issued ahead of the older urgent miss of its bank", e));
       rd_q[e].pend[p] = 0;
       if (rd_q[e].pend == 0 && clock_count - rd_q[e].alloc_at > max_wait)
         max_wait = clock_count - rd_q[e].alloc_at;
+      if (rd_q[e].rmw && rd_q[e].pend == 0 && wr_q[rd_q[e].owner].fill_wait) begin
+        wr_q[rd_q[e].owner].fill_wait = 0;
+        wr_q[rd_q[e].owner].ready_at = clock_count + FILL_CLOCKS;
+      end
       check_ap(slot, e, b, rd_q[e].row, rd_q[e].pend);
       if (hot_row && rd_q[e].row == 1) lone_reads++;
       issued_reads++;
@@ -527,7 +582,6 @@ module tb_sched;
       rq_rd_hit[e] <= rd_q[e].valid && bk_open[rd_q[e].bank] &&
           bk_row[rd_q[e].bank*ROW_W+:ROW_W] == ROW_W'(rd_q[e].row);
       rq_rd_urgent[e] <= rd_q[e].valid && (clock_count - rd_q[e].alloc_at >= urgent_age);
-      rq_rd_rmw[e] <= rd_q[e].valid && rd_q[e].rmw;
       rq_wr_bank[e*RSD_BANK_W+:RSD_BANK_W] <= RSD_BANK_W'(wr_q[e].bank);
       rq_wr_row[e*ROW_W+:ROW_W] <= ROW_W'(wr_q[e].row);
       rq_wr_chunk[e*RSD_CHUNK_W+:RSD_CHUNK_W] <= RSD_CHUNK_W'(wr_q[e].chunk);
@@ -539,6 +593,64 @@ module tb_sched;
         rq_wr_older[e*QUEUE_DEPTH+j] <= wr_q[e].valid && wr_q[j].valid && wr_q[j].seq < wr_q[e].seq;
       end
     end
+  endtask
+
+  // DIRECTED RMW ORDER
+  // A round opens row A of the hot bank with one read. Then a read of row B of that bank, a partial
+  // write to row A and the write's RMW read are queued in one clock, all urgent. The RMW read is younger
+  // than the read miss, so the miss must have its PRE and its column first. In even rounds the RMW
+  // read's column also waits for the miss, as when its write waits behind that read in column order,
+  // so a PRE held back for the RMW read would never go out.
+  localparam int RMW_ROW = 300;
+  int rmw_round;
+  int rmw_phase;
+
+  function automatic bit queues_empty();
+    for (int e = 0; e < QUEUE_DEPTH; e++) if (rd_q[e].valid || wr_q[e].valid) return 0;
+    return 1;
+  endfunction
+
+  function automatic entry_t directed_entry(bit is_write, int row, int chunk);
+    entry_t e;
+    e = new_entry(is_write);
+    e.bank = HOT_BANK;
+    e.row = row;
+    e.chunk = chunk;
+    e.pend = 4'b0001;
+    for (int p = 0; p < COLS; p++) e.blocked_until[p] = 0;
+    e.ready_at = 0;
+    return e;
+  endfunction
+
+  task automatic rmw_order_step();
+    int row_a;
+    int rmw_entry;
+    row_a = RMW_ROW + 2 * rmw_round;
+    case (rmw_phase)
+      0: begin
+        if (rmw_round < rmw_rounds && queues_empty()) begin
+          rd_q[0] = directed_entry(0, row_a, 0);
+          rmw_phase = 1;
+        end
+      end
+      1: begin
+        if (queues_empty() && bk_open[HOT_BANK] && bk_row[HOT_BANK*ROW_W+:ROW_W] == ROW_W'(row_a)) begin
+          rd_q[0] = directed_entry(0, row_a + 1, 1);
+          wr_q[0] = directed_entry(1, row_a, 2);
+          rmw_entry = add_rmw_read(0);
+          if (rmw_entry != 1) fail("RMW read not placed");
+          rd_q[1].after_seq = rd_q[0].seq;
+          rd_q[1].hazard = rmw_round % 2 == 0;
+          rmw_phase = 2;
+        end
+      end
+      default: begin
+        if (queues_empty()) begin
+          rmw_round++;
+          rmw_phase = 0;
+        end
+      end
+    endcase
   endtask
 
   always @(posedge clk) begin
@@ -623,13 +735,15 @@ module tb_sched;
         if (wr_q[e].valid && clock_count - wr_q[e].alloc_at > watchdog)
           fail($sformatf("write entry %0d waited past %0d clocks", e, watchdog));
       end
-      if (traffic_on && gap_max != 0) begin
+      if (traffic_on && rmw_rounds != 0) begin
+        rmw_order_step();
+      end else if (traffic_on && gap_max != 0) begin
         if (clock_count >= next_request_at && (request_limit == 0 || allocated < request_limit)) begin
           bit is_write;
           is_write = $urandom_range(0, 1);
           for (int e = 0; e < QUEUE_DEPTH; e++) begin
             if (is_write && !wr_q[e].valid) begin
-              wr_q[e] = new_entry(1);
+              add_write(e);
               next_request_at = clock_count + $urandom_range(0, gap_max);
               break;
             end
@@ -644,7 +758,7 @@ module tb_sched;
         if ($urandom_range(0, 99) < write_percent) begin
           for (int e = 0; e < QUEUE_DEPTH; e++) begin
             if (!wr_q[e].valid) begin
-              wr_q[e] = new_entry(1);
+              add_write(e);
               break;
             end
           end
@@ -860,7 +974,7 @@ module tb_sched;
     write_percent = 30;
     partial_percent = 10;
     block_percent = 10;
-    rmw_percent = 10;
+    rmw_percent = 50;
     hold_percent = 2;
     urgent_age = 600;
     watchdog = 5000;
@@ -889,6 +1003,7 @@ module tb_sched;
     request_limit = 0;
     rcd_sweep = {};
     min_late_acts = 0;
+    rmw_rounds = 0;
   endtask
 
   task automatic configure();
@@ -1052,6 +1167,17 @@ module tb_sched;
           min_late_acts = 20;
         end
       end
+      // An urgent RMW read younger than an urgent read miss of its bank, with and without its column
+      // waiting for that miss.
+      "urgent_rmw_order": begin
+        policy = RSD_POLICY_OPEN;
+        rmw_rounds = 8;
+        urgent_age = 0;
+        block_percent = 0;
+        hold_percent = 0;
+        watchdog = 1000;
+        run_clocks = 4000;
+      end
       "adaptive_mixed": begin
         policy = RSD_POLICY_ADAPTIVE;
         idle_close = 20;
@@ -1090,6 +1216,8 @@ module tb_sched;
     stops_done = 0;
     forced_beside_act = 0;
     late_acts = 0;
+    rmw_round = 0;
+    rmw_phase = 0;
     max_wait = 0;
     max_extend = 0;
     next_request_at = 0;
@@ -1100,6 +1228,7 @@ module tb_sched;
     issued_writes = 0;
     lone_reads = 0;
     allocated = 0;
+    rmw_reads = 0;
     turnarounds = 0;
     row_hits = 0;
     traffic_on = 0;
@@ -1151,6 +1280,8 @@ module tb_sched;
       if (wr_q[e].valid) fail($sformatf("write entry %0d never served", e));
     end
     if (ref_interval != 0 && ref_done == 0) fail("no refresh went out");
+    if (rmw_round < rmw_rounds)
+      fail($sformatf("%0d of %0d RMW order rounds done", rmw_round, rmw_rounds));
     if (late_acts < min_late_acts)
       fail($sformatf("%0d urgent ACTs late in a window, below %0d", late_acts, min_late_acts));
     if (forced_beside_act < min_forced_beside_act)
@@ -1171,8 +1302,8 @@ module tb_sched;
            real'(served_columns) / real'(run_clocks),
            min_columns
            ));
-    $display("%s: %0d chunks, %0d reads, %0d writes, %0d paired clocks, %0d clocks", test_name,
-             allocated, issued_reads, issued_writes, pair_clocks, clock_count);
+    $display("%s: %0d chunks, %0d RMW reads, %0d reads, %0d writes, %0d paired clocks, %0d clocks",
+             test_name, allocated, rmw_reads, issued_reads, issued_writes, pair_clocks, clock_count);
     $display("%s: %0d turnarounds, %0d row hits, %0d refreshes, %0d stops", test_name, turnarounds,
              row_hits, ref_done, stops_done);
     $display("%s: %0d forced refreshes beside a waiting urgent ACT, %0d urgent ACTs late in a window",

@@ -33,8 +33,8 @@ clock. The RTL is Verilog-2005 on a single 400 MHz clock, one sixteenth of the p
   address hash, DECERR for unmapped stack IDs, and a per-ID reorder list so that same-ID reads return in
   order while both pseudo-channels reorder freely.
 - Per pseudo-channel 32 read and 32 write entries of up to 128 bytes (8 to 32 by parameter), a row-hit CAM,
-  age matrices, per-column hazards in acceptance order, read-after-write forwarding, write merging and
-  read-merge-write for partial columns.
+  age matrices, per-column hazards in acceptance order, read-after-write forwarding, merging of write chunks
+  without partial columns, and read-merge-write for partial columns.
 - A three-stage FR-FCFS scheduler with two column slots, read/write batching with watermarks, an age cap,
   and closed, open and adaptive row policies.
 - Bank timers in 1.25 ns slot units for 16 to 48 banks, with bank-group, tRRD and tFAW windows.
@@ -93,10 +93,10 @@ top level are left out of its layout.
 | gather, random 32 B reads | 30% of peak | 24.6% at 0.49 ACT per clock per PC, 0.98 AR per clock | test (gather 48 32) |
 | gather, worst read wait | below the age cap (10,240 clocks, reset value) | 242 clocks | test (gather 48 32) |
 | PHY update ack | within the per-PC bound r + 96 + X and the fixed bound of the specification (516, 608 and 800 clocks at 16, 32 and 48 banks) | no miss in any test, both sizes | test (the PHY model checks every update) |
-| line and branch coverage | 90% each | 99.9% of lines (2,309 of 2,311), 99.8% of branches (893 of 895), three exclusions with their reasons | coverage |
-| cover points of the test plan | every one hit | 55 of 55 | coverage |
-| proofs | every job PASS | 22 of 22 jobs PASS | formal |
-| mutants | every row killed, at most two waived | 30 of 30 killed, none waived | mutants-ci, mutants |
+| line and branch coverage | 90% each | 99.7% of lines (2,319 of 2,327), 99.6% of branches (895 of 899), three exclusions with their reasons | coverage |
+| cover points of the test plan | every one hit | 54 of 54 | coverage |
+| proofs | every job PASS | 23 of 23 jobs PASS | formal |
+| mutants | every row killed, at most two waived | 33 of 33 killed, none waived | mutants-ci, mutants |
 | CI run (.ci/run) on a clean clone | under 90 minutes on 2 cores | 59.0 minutes on 2 cores (taskset, CI=true, empty HOME, commit ae18d1f, with synthesis and layout runs on the other cores): lint 45 checks, elab 12 runs, test 149 passed with 3 known failures, coverage passed, mutants-ci 30 of 30, formal 22 of 22 | .ci/run |
 
 The use-case figures are measured at 48 banks and depth 32, the size the targets apply to. At 16 banks and
@@ -115,22 +115,21 @@ clocks after the RD, and the AXI master drives this stimulus:
   or fewer wait at the master.
 
 Synthesis at 48 banks and depth 32, slow corner, 400 MHz (2,500 ps). The whole block was synthesized and
-timed in one run (make synth, 1 hour 22 minutes and 3.4 GB at its peak on a shared machine), so paths that
-cross units are timed as they are in the block. The run is of commit 6b61eb2, whose RTL is that of this
-release:
+timed in one run (make synth, 60 minutes and 7.5 GB at its peak on a shared machine), so paths that cross
+units are timed as they are in the block. The run is of the RTL of this release:
 
 | instance | cells | area (um2) | make target |
 | --- | --- | --- | --- |
-| rsd_hbmc, whole block | 909,786 (97 macros) | 124,277.7 | synth |
-| rsd_pc, PC0 | 404,093 (48 macros) | 54,899.8 | synth |
-| rsd_pc, PC1 | 400,434 (48 macros) | 54,597.6 | synth |
+| rsd_hbmc, whole block | 910,997 (97 macros) | 124,310.6 | synth |
+| rsd_pc, PC0 | 404,697 (48 macros) | 54,891.0 | synth |
+| rsd_pc, PC1 | 401,041 (48 macros) | 54,639.3 | synth |
 | rsd_axi | 86,581 (1 macro) | 12,248.6 | synth |
 | rsd_csr | 12,024 | 1,670.5 | synth |
 | rsd_init | 6,648 | 860.1 | synth |
 
-The worst setup slack of the block is +188.9 ps, from the PHY read-data valid input to the owed-copy counts of
-a write entry in rsd_rq (27 levels), with no negative slack anywhere, and +303.2 ps between registers (the
-row slot of rsd_sched to its urgent-ACT flag, 48 levels).
+The worst setup slack of the block is +196.5 ps, from the PHY read-data valid input to the owed-copy counts of
+a write entry in rsd_rq (28 levels), with no negative slack anywhere, and +248.1 ps between registers (the
+row slot of rsd_sched to its urgent-ACT flag, 47 levels).
 
 Synthesis runs time data pins only, because resets are buffered at placement. The block run puts 40% of the
 clock on its own ports. The runs of single modules (make synth-<module>, and the former rows per unit) put 40%
@@ -152,22 +151,24 @@ Layout at 16 banks and depth 8 (make pnr-<unit>, WC and BC corners, instances af
 | rsd_axi_ar_fifo | 2,514 | every net | 0 | +783.8 / +1,119.8 ps | +32.6 / +15.5 ps |
 | rsd_axi_bresp | 4,765 | every net | 0 | +441.6 / +982.6 ps | +12.3 / +8.1 ps |
 | rsd_axi_rdrain | 23,396 after synthesis | stopped in clock-tree synthesis (hold repair) | | | |
-| rsd_sched | 40,330 after global routing | not finished (detailed routing stopped in its third iteration, 9,743 violations) | | +133.9 ps at WC after global routing | |
-| rsd_rq | 41,816 after synthesis | stopped in clock-tree synthesis (hold repair) | | | |
+| rsd_sched | 40,545 | every net | 0 | +172.2 / +844.8 ps | +37.8 / +4.6 ps |
+| rsd_rq | 42,676 after synthesis | stopped in clock-tree synthesis (detailed placement of the hold buffers failed) | | | |
 | rsd_axi_rob | 11,861 after synthesis, 16,970 after global routing | not finished (detailed routing stopped after its first pass, 3,280 violations) | | -316.7 ps at WC after global routing | +11.1 ps at BC after global routing |
 | rsd_axi_wsplit | 11,305 after synthesis, 19,870 after global routing | not finished (detailed routing stopped after its first pass, 3,481 violations) | | +12.1 ps at WC after global routing | +10.0 ps at BC after global routing |
 | rsd_axi_aw_fifo | 22,991 after synthesis | not run | | | |
 
 The rsd_ref and rsd_csr rows are of the RTL of this release: rsd_ref of commit 6b61eb2 (8.1 minutes, 3.4 GB)
-and rsd_csr of commit 9c7c2ac (26.2 minutes, 6.1 GB), whose rsd_csr and include files have not changed
-since. The rsd_init row is of commit 0431fd5, and rsd_init has not changed since either. The rsd_sched row is
-of commit 2c63c16 (the release RTL, with its core at 35 percent utilization, because at 40 percent global
-routing ended with 47 overflows): global routing passed, and detailed routing was stopped after 40 minutes,
-at 13 GB, in its third iteration. Every other row predates the repairs of the last two rounds. Of those,
-rsd_rq holds repaired logic (the read reserve of rsd_rq_alloc) that has not been laid out, while rsd_rmw,
-rsd_bank and the parts of rsd_axi are unchanged. rsd_rmw and rsd_bank were laid out before the fix that
-turns recovery and removal checks off at the floorplan step, where the unbuffered reset then kept the setup
-repair busy without changing the netlist.
+and rsd_csr of commit 9c7c2ac (26.2 minutes, 6.1 GB), whose rsd_csr and include files have not changed since.
+The rsd_init row is of commit 0431fd5, and rsd_init has not changed since either. The rsd_sched and rsd_rq
+rows are of the RTL of this release. rsd_sched has its core at 30 percent utilization (at 40 percent global
+routing ended with 47 overflows, and at 35 percent detailed routing still had 12,412 violations after three
+iterations). Its detailed routing went from 33,567 violations to none in ten iterations, and the run took 107
+minutes and 13.4 GB at its peak. In rsd_rq hold repair found 10,619 endpoints, the worst at -569 ps on the
+data inputs of the write-buffer macros, and detailed placement failed on the 1,128 buffers it inserted
+(DPL-0036), 19 minutes into the run. Every other row predates the repairs of the last three rounds, and
+rsd_rmw, rsd_bank and the parts of rsd_axi are unchanged since. rsd_rmw and rsd_bank were laid out before the
+fix that turns recovery and removal checks off at the floorplan step, where the unbuffered reset then kept the
+setup repair busy without changing the netlist.
 
 rsd_axi_rob and rsd_axi_wsplit are the only rows of commit 7c029fe. We ran them two at a time with three
 threads each (`make JOBS=3 pnr-<unit>`) on a machine shared with other builds, where each flow got about
@@ -215,20 +216,17 @@ Tests marked known in the test lists run in every CI run, and their failure does
 - 400 MHz for the whole block is shown by synthesis only. The unit layouts of make pnr keep 40% of the clock on
   each port of the unit, so the layouts of two units can together grant a path between them more than the
   clock, and no layout of the assembled block, or of its crossing paths, has been run.
-- make pnr is not clean for every part. In a unit run every input has a minimum delay measured from the
-  ideal clock, while after clock-tree synthesis the capturing flop's clock arrives with the tree's insertion
-  delay, so an input that reaches a flop through a few gates misses hold by up to 160 ps (rsd_sched, WC:
-  input rq_wr_row at 154.6 ps against a clock arrival of 241.0 ps). Hold repair pads these paths with
-  buffers that stand for nothing inside rsd_hbmc: 3,698 in rsd_sched, while rsd_axi_rdrain (4,295 endpoints,
-  -151.6 ps) and rsd_rq (10,295 endpoints, -373 ps, on the RTL before its timing change) stop at the
-  repair's buffer limit, even at half the instance count. Counting the launching flop's clock arrival in the
-  unit SDC (a reference pin or a larger minimum delay) would ease a constraint, so it has not been done.
-  rsd_sched is listed after two attempts: on the release RTL at 35 percent utilization it passed global
-  routing (setup +133.9 ps at WC), and its detailed routing went from 31,367 violations to 12,412 in two
-  iterations and was stopped in the third at 13 GB, as in the earlier attempt, which stopped after 25
-  minutes. rsd_axi_rob and rsd_axi_wsplit passed global routing on commit 7c029fe and their detailed
-  routing was stopped unfinished, and rsd_axi_aw_fifo has not been laid out. The hold slack at BC is 3 to 9
-  ps on every part laid out, thin against the 10 ps repair margin.
+- make pnr is not clean for every part. In a unit run every input has a minimum delay measured from the ideal
+  clock, while after clock-tree synthesis the capturing flop's clock arrives with the tree's insertion delay,
+  so an input that reaches a flop through a few gates misses hold by up to 160 ps (rsd_sched, WC: input
+  rq_wr_row at 154.6 ps against a clock arrival of 241.0 ps). Hold repair pads these paths with buffers that
+  stand for nothing inside rsd_hbmc: 4,181 in rsd_sched (1,203 endpoints), while rsd_axi_rdrain (4,295
+  endpoints, -151.6 ps) stops at the repair's buffer limit, even at half the instance count, and in rsd_rq
+  (10,619 endpoints, -569 ps) detailed placement cannot place the buffers that the repair inserts. Counting the launching flop's clock arrival in
+  the unit SDC (a reference pin or a larger minimum delay) would ease a constraint, so it has not been done.
+  rsd_axi_rob and rsd_axi_wsplit passed global routing on commit 7c029fe and their detailed routing was
+  stopped unfinished, and rsd_axi_aw_fifo has not been laid out. The hold slack at BC is 3 to 9 ps on every
+  part laid out, thin against the 10 ps repair margin.
 - rsd_axi_rob misses setup in its unit run by 316.7 ps at WC after global routing (297.8 ps after clock-tree
   synthesis, which could not repair it). The path runs from input rq_rd_done[7] through the round-robin pick
   and the entry ID read to output pick_id[5]. In rsd_axi it starts at the done compare of rsd_rq and ends at
@@ -271,9 +269,25 @@ Tests marked known in the test lists run in every CI run, and their failure does
   direction, and the pace of a forced burst (T), which was worked from the refresh unit's pipeline and a small
   model of it, not proven. H is counted from the bank's last ACT, which can go out a few clocks after the tick
   that forces the bank, and no formal property states that an urgent ACT never reaches the row slot in a clock
-  of the other direction's mode. A write that merges into an entry after an earlier entry's
-  auto-precharge closed its row can cost one more row opening than S counts, and under the closed policy a read
+  of the other direction's mode. The step that every rule holding an entry back points at an entry accepted
+  earlier, with a read-merge-write read taken as accepted with its write, and the step that the reads a write
+  waits for, its read-merge-write read included, are among D read chunks, are argued from the rules of
+  rsd_rq and rsd_sched_state and not proven. sched_pre proves only that the oldest urgent entry of a direction
+  gets its PRE beside a younger urgent hit that waits for a hazard. A write that merges into an entry after an
+  earlier entry's auto-precharge closed its row can cost one more row opening than S counts, and under the closed policy a read
   whose last columns wait for a forwarding copy keeps its row open without auto-precharge.
+- A write chunk with a partial column waits at the queue port until more read entries are free than
+  read-merge-write reads are owed, and a read offered after a partial chunk waits about five clocks for that
+  chunk's read-merge-write read (fair_reads and fair_partials bound both at 200 clocks). With RMW_RESERVE at 1
+  and a read stream holding every other read entry, partial writes queue for the one reserved entry. A form
+  of fair_partials that sent the next partial write without waiting for the last one's read-merge-write read
+  saw B 411 to 649 clocks after AW at 48 banks on the RTL before these rules, and it has not been run since.
+  The specification sets no bound on that wait.
+- rsd_rq_age keeps an order for two allocations in one clock, and rsd_rq_alloc a next pick for a read and a
+  read-merge-write read taken in one clock. Neither is used now that the two never share a clock (asserted by
+  the rsd_rq checker), so those lines (rsd_rq_age.v 92 to 94, rsd_rq_alloc.v 152 to 154) stay uncovered.
+- A write chunk with a partial column never merges, so sub-column writes to one chunk each take a write entry
+  and a read-merge-write read. No measured figure uses partial writes, and the cost has not been measured.
 - During a self-refresh entry step 1 pays by REFab while more than 40 banks owe refresh. The 40 is fixed at
   build time from the default tRFCab and tRREFD and does not follow the timing registers, and the
   specification does not say so.
@@ -301,7 +315,9 @@ Tests marked known in the test lists run in every CI run, and their failure does
   refresh, initialization, updates and RMW held off, but not the age bound: S is at least 448 clocks, beyond
   a bounded run, and induction needs a ranking invariant for the oldest entry of each direction that has not
   been written. No proof covers the order among the younger urgent entries, nor their columns going ahead of
-  non-urgent ones of other bank groups (the urgent pool of rsd_sched_group).
+  non-urgent ones of other bank groups (the urgent pool of rsd_sched_group). With RMW held off in pc_joint,
+  the port rules that allocate a read-merge-write read before every later read are asserted by the rsd_rq
+  checker in simulation and not proven.
 - Reads of one column are not ordered against each other, so where several RDs with the same data can have
   served a read chunk, the age checker measures it to the latest of them, and where a forwarding copy is
   possible, to its R offer. Such a wait is measured long, never short, and it includes the R drain and any R
