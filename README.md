@@ -97,7 +97,7 @@ top level are left out of its layout.
 | cover points of the test plan | every one hit | 54 of 54 | coverage |
 | proofs | every job PASS | 23 of 23 jobs PASS | formal |
 | mutants | every row killed, at most two waived | 33 of 33 killed, none waived | mutants-ci, mutants |
-| CI run (.ci/run) on a clean clone | under 90 minutes on 2 cores | 59.0 minutes on 2 cores (taskset, CI=true, empty HOME, commit ae18d1f, with synthesis and layout runs on the other cores): lint 45 checks, elab 12 runs, test 149 passed with 3 known failures, coverage passed, mutants-ci 30 of 30, formal 22 of 22 | .ci/run |
+| CI run (.ci/run) on a clean clone | under 90 minutes on 2 cores | 57.3 minutes on 2 cores (taskset, CI=true, empty HOME, commit f2086fe): lint 45 checks, elab 12 runs, test 171 passed with 3 known failures, coverage passed, mutants-ci 33 of 33, formal 23 of 23 | .ci/run |
 
 The use-case figures are measured at 48 banks and depth 32, the size the targets apply to. At 16 banks and
 depth 8 the eight read entries of a pseudo-channel cannot cover the read latency. Each figure is one run of
