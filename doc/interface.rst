@@ -455,14 +455,14 @@ with the rules below, and each rule marked as required fails its model when take
 - An RMW read takes its write's place in the order (required). It copies that write's WAW bits, forwards only
   from the youngest older write when that write is whole, and never waits on its own write or a younger one.
   It is not in the reorder list, and its entry is freed when its data has been merged into the write.
-- An RMW read is allocated before every read chunk accepted after its write, and it starts with the age of
-  its write entry. A write chunk with a partial column never merges, so an entry has partial columns only
-  from its allocation. No read chunk enters the queue while a write entry has an unfilled partial column and
-  no RMW read, and a read chunk and a write chunk with a partial column never enter in the same clock. A write chunk with a partial column enters only while more read entries are
-  free than write entries wait for their RMW read, so an RMW read never waits for an entry. Once a read chunk
-  has waited with a read entry free for it, no write chunk with a partial column enters until that read
-  chunk is taken. Otherwise a write chunk with a partial column for which a write entry is free goes ahead
-  of a read chunk offered in the same clock.
+- An RMW read is allocated before every read chunk accepted after its write, and it starts with the age of its
+  write entry. A write chunk with a partial column never merges, so an entry has partial columns only from its
+  allocation. No read chunk enters the queue while a write entry has an unfilled partial column and no RMW
+  read, and a read chunk and a write chunk with a partial column never enter in the same clock. A write chunk
+  with a partial column enters only while more read entries are free than write entries wait for their RMW
+  read, so an RMW read never waits for an entry. Once a read chunk has waited with a read entry free for it,
+  no write chunk with a partial column enters until that read chunk is taken. Otherwise a write chunk with a
+  partial column for which a write entry is free goes ahead of a read chunk offered in the same clock.
 - RMW read entries are granted to the oldest partial write without an RMW read first (required). Any other
   order deadlocks with two partial writes to one column at a reserve of one, or three at a reserve of two. An
   RMW read takes a reserved entry first, and an AXI read never takes a reserved entry.
