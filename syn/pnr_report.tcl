@@ -23,6 +23,13 @@ puts "SECTION routing"
 puts "nets [llength [[ord::get_db_block] getNets]]"
 puts "unrouted $unrouted"
 
+# CONSTRAINTS
+# Every port must carry its minimum and maximum delay, and every endpoint a
+# clock, so a path that no check times cannot pass unseen.
+puts "SECTION checks"
+check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints -multiple_clock \
+  -no_clock -loops -generated_clocks
+
 # SLACK PER CORNER
 foreach corner $::env(CORNERS) {
   puts "SECTION setup $corner"

@@ -201,6 +201,7 @@ def pnr(work, top):
         fail(f"{log} not found")
     text = log.read_text()
     routing = section(text, "routing")
+    checks = section(text, "checks")
     slacks = {(check, corner): group_slack(section(text, f"{check} {corner}"), f"{check} slack at {corner}")
               for corner in CORNERS for check in ("setup", "hold")}
     section(text, "worst paths")
@@ -231,6 +232,9 @@ def pnr(work, top):
     print(f"flow steps: {len(step_logs)}, wall time {seconds / 60:.1f} min, peak memory {peak / 1048576:.2f} GB")
 
     errors = []
+    if checks.strip():
+        print("check_setup findings:\n" + checks.rstrip())
+        errors.append("unconstrained ports or endpoints")
     if unrouted:
         errors.append(f"{unrouted} unrouted nets")
     if any(slack < 0 for slack in slacks.values()):
