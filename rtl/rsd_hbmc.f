@@ -39,5 +39,6 @@ rtl/rsd_ref.v
 rtl/rsd_init.v
 rtl/rsd_csr_age.v
 rtl/rsd_csr.v
+rtl/rsd_pc_hold.v
 rtl/rsd_pc.v
 rtl/rsd_hbmc.v

@@ -342,37 +342,32 @@ module rsd_pc #(
       .ref_debt_err   (pc_debt_err)
   );
 
-  // AGE HOLD
-  // Queued requests do not age during an update or from SRE to the end of tXS after SRX. The hold
-  // is not registered, so the clocks left out are exactly those of the port events.
-  wire age_hold = age_update_hold || ref_sr_busy;
-
-  // HELD BANKS
-  // Entries of a bank that refresh holds are hidden from the scheduler, so no row opens for them
-  // and the refresh unit's PRE and REFpb find the bank free.
+  // HOLDS
+  wire age_hold;
   wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] sched_rd_pend;
   wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] sched_rd_issue;
   wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] sched_wr_pend;
   wire [QUEUE_DEPTH*RSD_CHUNK_COLS-1:0] sched_wr_issue;
 
-  localparam integer BANK_SPACE = 1 << RSD_BANK_W;
-  wire [BANK_SPACE-1:0] hold_by_index = {{(BANK_SPACE - NUM_BANKS) {1'b0}}, ref_hold};
-
-  genvar entry;
-  generate
-    for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin : g_hold
-      wire rd_held = hold_by_index[rq_rd_bank[entry*RSD_BANK_W+:RSD_BANK_W]];
-      wire wr_held = hold_by_index[rq_wr_bank[entry*RSD_BANK_W+:RSD_BANK_W]];
-      assign sched_rd_pend[entry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] =
-          rd_held ? {RSD_CHUNK_COLS{1'b0}} : rq_rd_pend[entry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS];
-      assign sched_rd_issue[entry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] =
-          rd_held ? {RSD_CHUNK_COLS{1'b0}} : rq_rd_issue[entry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS];
-      assign sched_wr_pend[entry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] =
-          wr_held ? {RSD_CHUNK_COLS{1'b0}} : rq_wr_pend[entry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS];
-      assign sched_wr_issue[entry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS] =
-          wr_held ? {RSD_CHUNK_COLS{1'b0}} : rq_wr_issue[entry*RSD_CHUNK_COLS+:RSD_CHUNK_COLS];
-    end
-  endgenerate
+  rsd_pc_hold #(
+      .NUM_BANKS  (NUM_BANKS),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_hold (
+      .ref_hold       (ref_hold),
+      .ref_sr_busy    (ref_sr_busy),
+      .age_update_hold(age_update_hold),
+      .rq_rd_bank     (rq_rd_bank),
+      .rq_rd_pend     (rq_rd_pend),
+      .rq_rd_issue    (rq_rd_issue),
+      .rq_wr_bank     (rq_wr_bank),
+      .rq_wr_pend     (rq_wr_pend),
+      .rq_wr_issue    (rq_wr_issue),
+      .age_hold       (age_hold),
+      .sched_rd_pend  (sched_rd_pend),
+      .sched_rd_issue (sched_rd_issue),
+      .sched_wr_pend  (sched_wr_pend),
+      .sched_wr_issue (sched_wr_issue)
+  );
 
   rsd_rq #(
       .NUM_BANKS  (NUM_BANKS),

@@ -2,7 +2,14 @@
 # The flow reads the period from the clk_period line and gives it to ABC as its
 # delay target, so the value stays a literal.
 set clk_period 2500
-create_clock -name core_clock -period $clk_period [get_ports clk]
+# A top without a clock port holds logic between flops of its neighbours, so
+# its port delays refer to a virtual clock of the same period.
+set clock_ports [get_ports -quiet clk]
+if {[llength $clock_ports] > 0} {
+  create_clock -name core_clock -period $clk_period $clock_ports
+} else {
+  create_clock -name core_clock -period $clk_period
+}
 set_clock_uncertainty 50 [get_clocks core_clock]
 
 # PORT DELAYS
@@ -10,7 +17,7 @@ set_clock_uncertainty 50 [get_clocks core_clock]
 # the block. The budget leaves 60 percent of the clock to logic inside. Every
 # port but the clock gets a minimum and a maximum delay. At the block top rst_n
 # reaches only the two flops of rsd_rst_sync and is timed like any other input.
-set inputs [delete_from_list [all_inputs] [get_ports clk]]
+set inputs [delete_from_list [all_inputs] $clock_ports]
 set outputs [all_outputs]
 set_input_delay -clock core_clock -max [expr {0.4 * $clk_period}] $inputs
 set_input_delay -clock core_clock -min [expr {0.05 * $clk_period}] $inputs
