@@ -8,4 +8,5 @@ rtl/rsd_axi_rob.v
 rtl/rsd_axi_rdrain.v
 rtl/rsd_axi_bresp.v
 rtl/rsd_axi_decerr.v
+rtl/rsd_axi_limit.v
 rtl/rsd_axi.v

@@ -164,8 +164,6 @@ module rsd_axi #(
 
   localparam integer CMD_W = AXI_ID_W + RSD_AXI_ADDR_W + RSD_AXI_LEN_W + RSD_AXI_SIZE_W
       + RSD_AXI_BURST_W;
-  localparam integer RD_COUNT_W = $clog2(RSD_MAX_READS) + 1;
-  localparam integer WR_COUNT_W = $clog2(RSD_MAX_WRITES) + 1;
   localparam integer NUM_ENTRIES = RSD_NUM_PC * QUEUE_DEPTH + 4;
   localparam integer INDEX_W = $clog2(NUM_ENTRIES);
 
@@ -177,47 +175,26 @@ module rsd_axi #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // OUTSTANDING LIMITS
-  reg [RD_COUNT_W-1:0] reads_q;  // AR handshake to last R beat
-  reg [WR_COUNT_W-1:0] writes_q;  // AW handshake to B
-  reg arready_q;
-  reg awready_q;
-  reg outstanding_q;
-
   wire ar_accept;
   wire aw_accept;
-  wire r_last_beat;
-  wire b_beat;
-  wire [RD_COUNT_W-1:0] reads_next;
-  wire [WR_COUNT_W-1:0] writes_next;
 
-  assign s_axi_arready = arready_q && init_ready;
-  assign s_axi_awready = awready_q && init_ready;
-  assign ar_accept = s_axi_arvalid && s_axi_arready;
-  assign aw_accept = s_axi_awvalid && s_axi_awready;
-  assign r_last_beat = s_axi_rvalid && s_axi_rready && s_axi_rlast;
-  assign b_beat = s_axi_bvalid && s_axi_bready;
-  assign reads_next = reads_q + {{(RD_COUNT_W - 1) {1'b0}}, ar_accept}
-      - {{(RD_COUNT_W - 1) {1'b0}}, r_last_beat};
-  assign writes_next = writes_q + {{(WR_COUNT_W - 1) {1'b0}}, aw_accept}
-      - {{(WR_COUNT_W - 1) {1'b0}}, b_beat};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reads_q <= {RD_COUNT_W{1'b0}};
-      writes_q <= {WR_COUNT_W{1'b0}};
-      arready_q <= 1'b0;
-      awready_q <= 1'b0;
-      outstanding_q <= 1'b0;
-    end else begin
-      reads_q <= reads_next;
-      writes_q <= writes_next;
-      arready_q <= (reads_next < RSD_MAX_READS[RD_COUNT_W-1:0]);
-      awready_q <= (writes_next < RSD_MAX_WRITES[WR_COUNT_W-1:0]);
-      outstanding_q <= reads_next != {RD_COUNT_W{1'b0}} || writes_next != {WR_COUNT_W{1'b0}};
-    end
-  end
-
-  assign axi_outstanding = outstanding_q;
+  rsd_axi_limit u_limit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_ready(init_ready),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_bvalid(s_axi_bvalid),
+      .s_axi_bready(s_axi_bready),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_rlast(s_axi_rlast),
+      .s_axi_rvalid(s_axi_rvalid),
+      .s_axi_rready(s_axi_rready),
+      .ar_accept(ar_accept),
+      .aw_accept(aw_accept),
+      .axi_outstanding(axi_outstanding)
+  );
 
   // REQUEST QUEUES
   wire ar_valid;

@@ -10,6 +10,7 @@ rtl/rsd_axi_rob.v
 rtl/rsd_axi_rdrain.v
 rtl/rsd_axi_bresp.v
 rtl/rsd_axi_decerr.v
+rtl/rsd_axi_limit.v
 rtl/rsd_axi.v
 rtl/rsd_rq_alloc.v
 rtl/rsd_rq_age.v
