@@ -321,15 +321,16 @@ coverage: $(TEST_RESULTS)
 # make pnr lays out each of PNR_TOPS at 16 banks and depth 8 from the same config and SDC, because the
 # whole block is past 40,000 cells at that size (262,889). A pseudo-channel (86,000 cells) is laid out as
 # its five units, because a run of 60,000 cells already takes 18 GB. rsd_axi (75,654 cells) is past that
-# too and is laid out as its eight submodules, each with the parameters that rsd_axi gives it at this size.
-# The two command FIFOs are one module at two depths, so each gets a run of its own. The outstanding
-# counters and ready flops at the rsd_axi top level are the only logic of rsd_axi left out. The flow runs
-# its steps one at a time and spreads each over NUM_CORES.
+# too and is laid out as its nine submodules, each with the parameters that rsd_axi gives it at this size.
+# The two command FIFOs are one module at two depths, so each gets a run of its own. The reset synchronizer
+# of rsd_hbmc is laid out alone. The held-bank mask and the age hold gate at the rsd_pc top level, between
+# rsd_ref and rsd_sched, are the only logic left out. The flow runs its steps one at a time and spreads
+# each over NUM_CORES.
 SYNTH_TOPS ?= rsd_hbmc
 PC_UNITS := rsd_rmw rsd_ref rsd_bank rsd_sched rsd_rq
 AXI_PARTS := rsd_axi_rsplit rsd_axi_wsplit rsd_axi_rob rsd_axi_rdrain rsd_axi_ar_fifo rsd_axi_aw_fifo \
-  rsd_axi_bresp rsd_axi_decerr
-PNR_TOPS ?= $(PC_UNITS) rsd_init rsd_csr $(AXI_PARTS)
+  rsd_axi_bresp rsd_axi_decerr rsd_axi_limit
+PNR_TOPS ?= $(PC_UNITS) rsd_init rsd_csr $(AXI_PARTS) rsd_rst_sync
 PNR_SIZE := 16_8
 
 # PARAMETERS OF THE RSD_AXI PARTS
@@ -351,6 +352,7 @@ PNR_PARAMS_rsd_axi_ar_fifo = DEPTH $(call defs_value,RSD_MAX_READS) WIDTH $(AXI_
 PNR_PARAMS_rsd_axi_aw_fifo = DEPTH $(call defs_value,RSD_MAX_WRITES) WIDTH $(AXI_CMD_W)
 PNR_PARAMS_rsd_axi_bresp = AXI_ID_W $(AXI_ID_W) DEPTH $(call defs_value,RSD_MAX_WRITES)
 PNR_PARAMS_rsd_axi_decerr :=
+PNR_PARAMS_rsd_axi_limit :=
 pnr_module = $(or $(PNR_MODULE_$(1)),$(1))
 pnr_params = $(if $(filter $(1),$(AXI_PARTS)),$(PNR_PARAMS_$(1)),NUM_BANKS $(call banks,$(PNR_SIZE)) \
   QUEUE_DEPTH $(call depth,$(PNR_SIZE)))

@@ -41,6 +41,9 @@ set flop_driven_inputs [dict create \
     rst_n cfg_mask_pc cfg_mask_bg0 cfg_mask_bg1 cfg_mask_ba0 cfg_mask_ba1 rq_rd_ready
     rq_rd_entry
   } \
+  rsd_axi_limit {
+    rst_n
+  } \
   rsd_init {
     rst_n cfg_init_start cfg_table_len cfg_update_interval pc_init_ack
   } \
