@@ -51,7 +51,7 @@ export PRE_FLOORPLAN_TCL = $(RSD_ROOT)/syn/pre_floorplan.tcl
 # rsd_sched at 40 percent leaves 47 overflows after global routing at 16 banks and depth 8, and at 35 percent
 # detailed routing still had 12,412 violations after three iterations, so its core is planned at 30 percent.
 # The two flops of rsd_rst_sync at 40 percent get rows of 28 sites, and one flop with asynchronous reset
-# (26 sites) and the two tap cells do not fit in a row (DPL-0036). At 10 percent a row holds 53 sites.
+# (26 sites) and the two tap cells do not fit in a row (DPL-0036). At 10 percent a row holds 56 sites.
 export CORE_UTILIZATION = $(if $(filter $(RSD_TOP),rsd_sched),30,$(if $(filter $(RSD_TOP),rsd_rst_sync),10,40))
 # The AR queue holds one 128x64 register file (8.4 by 33.6 um) beside about
 # 1,200 cells, so a square core at 40 percent is lower than the macro and its
