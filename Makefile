@@ -320,12 +320,11 @@ coverage: $(TEST_RESULTS)
 # its worst paths.
 # make pnr lays out each of PNR_TOPS at 16 banks and depth 8 from the same config and SDC, because the
 # whole block is past 40,000 cells at that size (262,889). A pseudo-channel (86,000 cells) is laid out as
-# its five units, because a run of 60,000 cells already takes 18 GB. rsd_axi (75,654 cells) is past that
-# too and is laid out as its nine submodules, each with the parameters that rsd_axi gives it at this size.
-# The two command FIFOs are one module at two depths, so each gets a run of its own. The reset synchronizer
-# of rsd_hbmc is laid out alone. The held-bank mask and the age hold gate at the rsd_pc top level, between
-# rsd_ref and rsd_sched, are the only logic left out. The flow runs its steps one at a time and spreads
-# each over NUM_CORES.
+# its five units and the hold gates between them (rsd_pc_hold), because a run of 60,000 cells already takes
+# 18 GB. rsd_axi (75,654 cells) is past that too and is laid out as its nine submodules, each with the
+# parameters that rsd_axi gives it at this size. The two command FIFOs are one module at two depths, so each
+# gets a run of its own. The reset synchronizer of rsd_hbmc is laid out alone. What is left above these
+# tops is wiring. The flow runs its steps one at a time and spreads each over NUM_CORES.
 SYNTH_TOPS ?= rsd_hbmc
 PC_UNITS := rsd_rmw rsd_ref rsd_bank rsd_sched rsd_rq rsd_pc_hold
 AXI_PARTS := rsd_axi_rsplit rsd_axi_wsplit rsd_axi_rob rsd_axi_rdrain rsd_axi_ar_fifo rsd_axi_aw_fifo \
