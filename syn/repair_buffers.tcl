@@ -5,9 +5,27 @@
 # about one buffer per flop, and flops are more than a fifth of its cells.
 # The limit bounds the tool's effort and is no timing constraint, so the
 # wrapper raises it and leaves the margins and the SDC as they are.
+# Where RSD_HOLD_BUFFER_CELLS names cells, the wrapper repairs setup first and
+# lifts dont_use from those cells for the hold pass alone. The hold repair
+# takes the buffer with the most delay per area, and setup repair and sizing
+# keep the platform list.
 if {[info procs rsd_flow_repair_timing_helper] eq ""} {
   rename repair_timing_helper rsd_flow_repair_timing_helper
   proc repair_timing_helper {args} {
-    rsd_flow_repair_timing_helper {*}$args -max_buffer_percent $::env(RSD_MAX_BUFFER_PERCENT)
+    set limit [list -max_buffer_percent $::env(RSD_MAX_BUFFER_PERCENT)]
+    set hold_cells {}
+    if {[info exists ::env(RSD_HOLD_BUFFER_CELLS)]} {
+      set hold_cells [string trim $::env(RSD_HOLD_BUFFER_CELLS)]
+    }
+    if {$hold_cells eq "" || "-setup" in $args || "-hold" in $args} {
+      rsd_flow_repair_timing_helper {*}$args {*}$limit
+      return
+    }
+
+    rsd_flow_repair_timing_helper -setup {*}$args {*}$limit
+
+    unset_dont_use $hold_cells
+    rsd_flow_repair_timing_helper -hold {*}$args {*}$limit
+    set_dont_use $hold_cells
   }
 }
