@@ -58,6 +58,15 @@ export CORE_UTILIZATION = $(if $(filter $(RSD_TOP),rsd_sched),30,40)
 export CORE_ASPECT_RATIO = $(if $(filter $(RSD_TOP),rsd_axi_fifo),2,1)
 export PLACE_DENSITY = 0.55
 
+# CLOCK TREE
+# Every input of rsd_axi_rdrain has its minimum delay from the ideal clock, so
+# each picosecond of insertion delay at its 4,229 sinks costs hold buffers on
+# the read-data paths. Sink clusters of up to 30 cut the tree from 263 to 162
+# buffers and the worst sink latency at WC from 289 to 254 ps, and clock-tree
+# synthesis then adds about 1,100 fewer hold buffers.
+export CTS_CLUSTER_SIZE = $(if $(filter $(RSD_TOP),rsd_axi_rdrain),30,)
+export CTS_CLUSTER_DIAMETER = $(if $(filter $(RSD_TOP),rsd_axi_rdrain),60,)
+
 # TIMING REPAIR
 # Hold is repaired with 20 ps to spare where the top holds macros, because
 # routing adds a few picoseconds to the clock of the macros after the repair.
