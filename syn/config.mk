@@ -85,9 +85,10 @@ export RSD_MAX_BUFFER_PERCENT ?= 50
 # The 2,048 read-data inputs of rsd_axi_rdrain reach their output-buffer flops
 # through a mux or two and miss hold by up to 150 ps once the clock tree is
 # built. The platform keeps every xp cell out of the flow, the hold buffers
-# included. HB4xp67 delays about three times as much as BUFx2 for 40 percent
-# more area, so the hold repair of that top may use it, and the rest of the
-# flow keeps the platform list.
+# included, because the weakest cells once had poor pin access. HB4xp67 has
+# its pins laid out like BUFx2, delays about three times as much for 40 percent
+# more area, and was routed with no violation in this top. So the hold repair
+# of that top may use it, and the rest of the flow keeps the platform list.
 export RSD_HOLD_BUFFER_CELLS = $(if $(filter $(RSD_TOP),rsd_axi_rdrain),HB4xp67_ASAP7_75t_R,)
 export PRE_CTS_TCL ?= $(RSD_ROOT)/syn/repair_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL ?= $(RSD_ROOT)/syn/repair_buffers.tcl
