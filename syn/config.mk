@@ -60,6 +60,15 @@ export CORE_UTILIZATION = $(if $(filter $(RSD_TOP),rsd_sched),30,$(if $(filter $
 export CORE_ASPECT_RATIO = $(if $(filter $(RSD_TOP),rsd_axi_fifo),2,1)
 export PLACE_DENSITY = 0.55
 
+# CLOCK TREE
+# Every input of rsd_axi_rdrain has its minimum delay from the ideal clock, so
+# each picosecond of insertion delay at its 4,229 sinks costs hold buffers on
+# the read-data paths. Sink clusters of up to 30 cut the tree from 263 to 162
+# buffers and the worst sink latency at WC from 289 to 254 ps, and clock-tree
+# synthesis then adds about 1,100 fewer hold buffers.
+export CTS_CLUSTER_SIZE = $(if $(filter $(RSD_TOP),rsd_axi_rdrain),30,)
+export CTS_CLUSTER_DIAMETER = $(if $(filter $(RSD_TOP),rsd_axi_rdrain),60,)
+
 # TIMING REPAIR
 # Hold is repaired with 20 ps to spare where the top holds macros, because
 # routing adds a few picoseconds to the clock of the macros after the repair.
@@ -75,5 +84,13 @@ export HOLD_SLACK_MARGIN = $(if $(filter $(RSD_TOP),$(RSD_MACRO_TOPS)),20,10)
 # The repair may add buffers up to this share of the instance count, where the
 # flow leaves it at the tool's 20 percent (syn/repair_buffers.tcl).
 export RSD_MAX_BUFFER_PERCENT ?= 50
+# The 2,048 read-data inputs of rsd_axi_rdrain reach their output-buffer flops
+# through a mux or two and miss hold by up to 150 ps once the clock tree is
+# built. The platform keeps every xp cell out of the flow, the hold buffers
+# included, because the weakest cells once had poor pin access. HB4xp67 has
+# its pins laid out like BUFx2, delays about three times as much for 40 percent
+# more area, and was routed with no violation in this top. So the hold repair
+# of that top may use it, and the rest of the flow keeps the platform list.
+export RSD_HOLD_BUFFER_CELLS = $(if $(filter $(RSD_TOP),rsd_axi_rdrain),HB4xp67_ASAP7_75t_R,)
 export PRE_CTS_TCL ?= $(RSD_ROOT)/syn/repair_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL ?= $(RSD_ROOT)/syn/repair_buffers.tcl
