@@ -20,7 +20,8 @@ rsd_ref     1 per PC  Refresh debt, temperature rate, all-bank fallback, self-re
 rsd_rmw     1 per PC  Read-merge-write control
 rsd_init    1         Initialization table, PHY updates, channel stop
 rsd_csr     1         APB registers, errors, activity counters
-rsd_pc      1 per PC  Structural wrapper of the per-PC units
+rsd_pc      1 per PC  Wrapper of the per-PC units, with the refresh and update holds between
+                      rsd_rq and rsd_sched in rsd_pc_hold
 =========== ========= ===========================================================================
 
 Signal prefixes name the driving unit: axi\_, rq\_, sc\_, bk\_, ref\_, rmw\_, init\_, csr\_ and cfg\_ (a
@@ -170,7 +171,7 @@ Refresh
 -------
 
 rsd_ref requests refresh commands from the scheduler, which merges them into the row slot at stage 3 and acks
-in the clock the command is on the port. A bank at the forced debt level is held: rsd_pc hides that bank's
+in the clock the command is on the port. A bank at the forced debt level is held: rsd_pc_hold hides that bank's
 queue entries from the scheduler, so no row opens for them until the refresh has gone out. In the all-bank
 fallback and during self-refresh entry every bank is held.
 
