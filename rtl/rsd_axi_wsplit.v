@@ -87,6 +87,7 @@ module rsd_axi_wsplit #(
   output wire [AXI_ID_W-1:0] resp_id;
   output wire resp_err;
 
+  wire unused_burst_ready;
   wire chunk_valid;
   wire chunk_take;
   wire [AXI_ID_W-1:0] chunk_id;
@@ -145,7 +146,7 @@ module rsd_axi_wsplit #(
       .clk(clk),
       .rst_n(rst_n),
       .cmd_valid(cmd_valid),
-      .cmd_ready(cmd_ready),
+      .cmd_ready(unused_burst_ready),
       .cmd_id(cmd_id),
       .cmd_addr(cmd_addr),
       .cmd_len(cmd_len),
@@ -185,6 +186,10 @@ module rsd_axi_wsplit #(
   assign beat = s_axi_wvalid && s_axi_wready;
   assign fill_end = beat && (fill_left_q == {RSD_AXI_LEN_W{1'b0}});
   assign chunk_take = chunk_valid && (!fill_valid_q || fill_end) && !(chunk_err && report_busy);
+
+  // The AW queue takes a copy of the burst walker's ready. The walker's own ready shares gates
+  // with its load enables, which put it several gates behind the late queue ready.
+  assign cmd_ready = !chunk_valid || (chunk_take && chunk_last);
 
   // BEAT MERGE
   // Strobes outside the chunk's address columns are dropped as a guard against a bad master.
