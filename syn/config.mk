@@ -33,6 +33,10 @@ export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL ?= 1
 export SYNTH_MINIMUM_KEEP_SIZE ?= 1000
 export ADDER_MAP_FILE :=
+# The speed script of ABC maps the select trees of rsd_axi_rob into chains of wide OR gates. After
+# floorplan at 48 banks and depth 32 they missed the port budget by 47.6 ps, and with the area
+# script, which maps them into two-input NAND and NOR gates, they kept 40.0 ps.
+export ABC_AREA = $(if $(filter $(RSD_TOP),rsd_axi_rob),1,0)
 
 # CORNERS
 export CORNER = WC
