@@ -68,7 +68,9 @@ module rsd_axi_checker #(
     input logic pick_valid,
     input logic [$clog2(2*QUEUE_DEPTH+4)-1:0] pick_index,
     input logic [2*QUEUE_DEPTH+3:0] head,
-    input logic [(1<<AXI_ID_W)-1:0] tail_valid
+    input logic [(1<<AXI_ID_W)-1:0] tail_valid,
+    input logic release_valid,
+    input logic [2*QUEUE_DEPTH+3:0] release_onehot
 );
 
   localparam int NUM_ENTRIES = 2 * QUEUE_DEPTH + 4;
@@ -226,6 +228,11 @@ module rsd_axi_checker #(
   assert property (pick_valid |-> member[pick_index] && head[pick_index]);
   a_rob_link_free :
   assert property (link_valid |-> !member[link_index]);
+  // The list updates find the pick again apart from the select trees that drive the pick outputs.
+  a_rob_release_valid :
+  assert property (release_valid == pick_valid);
+  a_rob_release_onehot :
+  assert property (pick_valid |-> release_onehot == NUM_ENTRIES'(1) << pick_index);
 
 endmodule
 
@@ -293,5 +300,7 @@ bind rsd_axi rsd_axi_checker #(
     .pick_valid(u_rob.pick_valid),
     .pick_index(u_rob.pick_index),
     .head(u_rob.head_q),
-    .tail_valid(u_rob.tail_valid_q)
+    .tail_valid(u_rob.tail_valid_q),
+    .release_valid(u_rob.release_valid),
+    .release_onehot(u_rob.pick_onehot)
 );
