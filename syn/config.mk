@@ -74,6 +74,9 @@ export PLACE_DENSITY = 0.55
 # but both are rsd_axi_fifo, so both take 20 ps.
 RSD_MACRO_TOPS := rsd_hbmc rsd_pc rsd_axi rsd_rq rsd_axi_fifo
 export HOLD_SLACK_MARGIN = $(if $(filter $(RSD_TOP),$(RSD_MACRO_TOPS)),20,10)
+# The setup repair of rsd_axi_rob works to 50 ps of slack. Stopped at zero, it left the pick
+# outputs 1.6 ps clear after global routing, with the wires of detailed routing still to come.
+export SETUP_SLACK_MARGIN = $(if $(filter $(RSD_TOP),rsd_axi_rob),50,0)
 # The repair may add buffers up to this share of the instance count, where the
 # flow leaves it at the tool's 20 percent (syn/repair_buffers.tcl).
 export RSD_MAX_BUFFER_PERCENT ?= 50
