@@ -33,6 +33,10 @@ export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL ?= 1
 export SYNTH_MINIMUM_KEEP_SIZE ?= 1000
 export ADDER_MAP_FILE :=
+# The speed script of ABC maps the select trees of rsd_axi_rob into chains of wide OR gates. After
+# floorplan at 48 banks and depth 32 they missed the port budget by 47.6 ps, and with the area
+# script, which maps them into two-input NAND and NOR gates, they kept 40.0 ps.
+export ABC_AREA = $(if $(filter $(RSD_TOP),rsd_axi_rob),1,0)
 
 # CORNERS
 export CORNER = WC
@@ -81,6 +85,9 @@ export CTS_CLUSTER_DIAMETER = $(if $(filter $(RSD_TOP),rsd_axi_rdrain),60,)
 # but both are rsd_axi_fifo, so both take 20 ps.
 RSD_MACRO_TOPS := rsd_hbmc rsd_pc rsd_axi rsd_rq rsd_axi_fifo
 export HOLD_SLACK_MARGIN = $(if $(filter $(RSD_TOP),$(RSD_MACRO_TOPS)),20,10)
+# The setup repair of rsd_axi_rob works to 50 ps of slack. Stopped at zero, it left the pick
+# outputs 1.6 ps clear after global routing, with the wires of detailed routing still to come.
+export SETUP_SLACK_MARGIN = $(if $(filter $(RSD_TOP),rsd_axi_rob),50,0)
 # The repair may add buffers up to this share of the instance count, where the
 # flow leaves it at the tool's 20 percent (syn/repair_buffers.tcl).
 export RSD_MAX_BUFFER_PERCENT ?= 50
