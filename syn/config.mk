@@ -50,7 +50,8 @@ export GDS_ALLOW_EMPTY = fake.*
 export PRE_FLOORPLAN_TCL = $(RSD_ROOT)/syn/pre_floorplan.tcl
 # rsd_sched at 40 percent leaves 47 overflows after global routing at 16 banks and depth 8, and at 35 percent
 # detailed routing still had 12,412 violations after three iterations, so its core is planned at 30 percent.
-export CORE_UTILIZATION = $(if $(filter $(RSD_TOP),rsd_sched),30,40)
+# rsd_rq at 40 percent could not legalize the hold buffers of clock-tree synthesis (DPL-0036), so it takes 30 too.
+export CORE_UTILIZATION = $(if $(filter $(RSD_TOP),rsd_sched rsd_rq),30,40)
 # The AR queue holds one 128x64 register file (8.4 by 33.6 um) beside about
 # 1,200 cells, so a square core at 40 percent is lower than the macro and its
 # halos (MPL-0006). A core twice as high as wide takes the macro at the same
