@@ -58,6 +58,15 @@ export CORE_UTILIZATION = $(if $(filter $(RSD_TOP),rsd_sched rsd_rq),30,40)
 # utilization.
 export CORE_ASPECT_RATIO = $(if $(filter $(RSD_TOP),rsd_axi_fifo),2,1)
 export PLACE_DENSITY = 0.55
+# The IO placer put the clock of rsd_rq in a corner, about 100 ps of wire from
+# the root of its tree at the slow corner, so its clock pin is placed by hand.
+export IO_CONSTRAINTS = $(if $(filter $(RSD_TOP),rsd_rq),$(RSD_ROOT)/syn/clock_pin.tcl,)
+
+# CLOCK TREE
+# A tree of BUFx16f reaches the flops and macros of rsd_rq about
+# 40 ps sooner than one of BUFx24 at the slow corner, and each of those
+# picoseconds is hold padding on the input paths.
+export CTS_BUF_LIST = $(if $(filter $(RSD_TOP),rsd_rq),BUFx16f_ASAP7_75t_R,)
 
 # TIMING REPAIR
 # Hold is repaired with 20 ps to spare where the top holds macros, because
@@ -74,5 +83,13 @@ export HOLD_SLACK_MARGIN = $(if $(filter $(RSD_TOP),$(RSD_MACRO_TOPS)),20,10)
 # The repair may add buffers up to this share of the instance count, where the
 # flow leaves it at the tool's 20 percent (syn/repair_buffers.tcl).
 export RSD_MAX_BUFFER_PERCENT ?= 50
+# rsd_rq has about 10,600 failing hold endpoints after clock-tree synthesis,
+# more than the 10,000 passes that the repair makes by default.
+export RSD_REPAIR_MAX_PASSES = $(if $(filter $(RSD_TOP),rsd_rq),50000,)
+# The platform makes every xp cell dont_use, which leaves BUFx2 (24 ps at the
+# slow corner) as the hold buffer. The inputs of rsd_rq need about 350 ps each,
+# and HB4xp67 gives 67 ps for 1.4 times the area of BUFx2. Its pins are on M1
+# like those of BUFx2, so it is released to the hold repair of rsd_rq.
+export RSD_HOLD_BUFFER_CELLS = $(if $(filter $(RSD_TOP),rsd_rq),HB4xp67_ASAP7_75t_R,)
 export PRE_CTS_TCL ?= $(RSD_ROOT)/syn/repair_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL ?= $(RSD_ROOT)/syn/repair_buffers.tcl
