@@ -62,6 +62,12 @@ export PLACE_DENSITY = 0.55
 # the root of its tree at the slow corner, so its clock pin is placed by hand.
 export IO_CONSTRAINTS = $(if $(filter $(RSD_TOP),rsd_rq),$(RSD_ROOT)/syn/clock_pin.tcl,)
 
+# ROUTING
+# The data buffer macros of rsd_rq block M1 to M4, so a horizontal wire over
+# them has only M6. Global routing at M7 ended with about 4,700 congested
+# gcells beside and over the macros, so rsd_rq also routes on M8 and M9.
+export MAX_ROUTING_LAYER = $(if $(filter $(RSD_TOP),rsd_rq),M9,M7)
+
 # CLOCK TREE
 # A tree of BUFx16f reaches the flops and macros of rsd_rq about
 # 40 ps sooner than one of BUFx24 at the slow corner, and each of those
