@@ -56,15 +56,34 @@ export PRE_FLOORPLAN_TCL = $(RSD_ROOT)/syn/pre_floorplan.tcl
 # detailed routing still had 12,412 violations after three iterations, so its core is planned at 30 percent.
 # The two flops of rsd_rst_sync at 40 percent get rows of 28 sites, and one flop with asynchronous reset
 # (26 sites) and the two tap cells do not fit in a row (DPL-0036). At 10 percent a row holds 56 sites.
-export CORE_UTILIZATION = $(if $(filter $(RSD_TOP),rsd_sched),30,$(if $(filter $(RSD_TOP),rsd_rst_sync),10,40))
+# rsd_rq at 40 percent could not legalize the hold buffers of clock-tree synthesis (DPL-0036), so it and
+# its data buffers take 30.
+RSD_RQ_TOPS := rsd_rq rsd_rq_buf
+export CORE_UTILIZATION = $(if $(filter $(RSD_TOP),rsd_sched $(RSD_RQ_TOPS)),30,$(if $(filter $(RSD_TOP),rsd_rst_sync),10,40))
 # The AR queue holds one 128x64 register file (8.4 by 33.6 um) beside about
 # 1,200 cells, so a square core at 40 percent is lower than the macro and its
 # halos (MPL-0006). A core twice as high as wide takes the macro at the same
 # utilization.
 export CORE_ASPECT_RATIO = $(if $(filter $(RSD_TOP),rsd_axi_fifo),2,1)
 export PLACE_DENSITY = 0.55
+# The IO placer put the clock of rsd_rq in a corner, about 100 ps of wire from
+# the root of its tree at the slow corner, so the clock pin of rsd_rq and its
+# data buffers is placed by hand.
+export IO_CONSTRAINTS = $(if $(filter $(RSD_TOP),$(RSD_RQ_TOPS)),$(RSD_ROOT)/syn/clock_pin.tcl,)
+
+# ROUTING
+# The data buffer macros block M1 to M4, so a horizontal wire over them has
+# only M6. Global routing of rsd_rq with its buffers at M7 ended with about
+# 4,700 congested gcells beside and over the macros, so rsd_rq and its data
+# buffers also route on M8 and M9.
+export MAX_ROUTING_LAYER = $(if $(filter $(RSD_TOP),$(RSD_RQ_TOPS)),M9,M7)
 
 # CLOCK TREE
+# A tree of BUFx16f reaches the flops and macros of rsd_rq about
+# 40 ps sooner than one of BUFx24 at the slow corner, and each of those
+# picoseconds is hold padding on the input paths.
+export CTS_BUF_LIST = $(if $(filter $(RSD_TOP),$(RSD_RQ_TOPS)),BUFx16f_ASAP7_75t_R,)
+
 # Every input of rsd_axi_rdrain has its minimum delay from the ideal clock, so
 # each picosecond of insertion delay at its 4,229 sinks costs hold buffers on
 # the read-data paths. Sink clusters of up to 30 cut the tree from 263 to 162
@@ -83,7 +102,7 @@ export CTS_CLUSTER_DIAMETER = $(if $(filter $(RSD_TOP),rsd_axi_rdrain),60,)
 # flops of rsd_init then take more buffers than the repair may add (a fifth of
 # the cells). The AR queue of rsd_axi holds a macro and the AW queue does not,
 # but both are rsd_axi_fifo, so both take 20 ps.
-RSD_MACRO_TOPS := rsd_hbmc rsd_pc rsd_axi rsd_rq rsd_axi_fifo
+RSD_MACRO_TOPS := rsd_hbmc rsd_pc rsd_axi rsd_rq_buf rsd_axi_fifo
 export HOLD_SLACK_MARGIN = $(if $(filter $(RSD_TOP),$(RSD_MACRO_TOPS)),20,10)
 # The setup repair of rsd_axi_rob works to 50 ps of slack. Stopped at zero, it left the pick
 # outputs 1.6 ps clear after global routing, with the wires of detailed routing still to come.
@@ -91,13 +110,17 @@ export SETUP_SLACK_MARGIN = $(if $(filter $(RSD_TOP),rsd_axi_rob),50,0)
 # The repair may add buffers up to this share of the instance count, where the
 # flow leaves it at the tool's 20 percent (syn/repair_buffers.tcl).
 export RSD_MAX_BUFFER_PERCENT ?= 50
+# rsd_rq has about 10,600 failing hold endpoints after clock-tree synthesis,
+# more than the 10,000 passes that the repair makes by default.
+export RSD_REPAIR_MAX_PASSES = $(if $(filter $(RSD_TOP),$(RSD_RQ_TOPS)),50000,)
 # The 2,048 read-data inputs of rsd_axi_rdrain reach their output-buffer flops
 # through a mux or two and miss hold by up to 150 ps once the clock tree is
-# built. The platform keeps every xp cell out of the flow, the hold buffers
-# included, because the weakest cells once had poor pin access. HB4xp67 has
-# its pins laid out like BUFx2, delays about three times as much for 40 percent
-# more area, and was routed with no violation in this top. So the hold repair
-# of that top may use it, and the rest of the flow keeps the platform list.
-export RSD_HOLD_BUFFER_CELLS = $(if $(filter $(RSD_TOP),rsd_axi_rdrain),HB4xp67_ASAP7_75t_R,)
+# built, and the inputs of rsd_rq need up to 350 ps each. The platform keeps
+# every xp cell out of the flow, the hold buffers included, because the
+# weakest cells once had poor pin access. HB4xp67 has its pins laid out like
+# BUFx2 and delays about three times as much for 40 percent more area. So the
+# hold repair of these tops may use it, and the rest of the flow keeps the
+# platform list.
+export RSD_HOLD_BUFFER_CELLS = $(if $(filter $(RSD_TOP),rsd_axi_rdrain $(RSD_RQ_TOPS)),HB4xp67_ASAP7_75t_R,)
 export PRE_CTS_TCL ?= $(RSD_ROOT)/syn/repair_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL ?= $(RSD_ROOT)/syn/repair_buffers.tcl
