@@ -326,7 +326,7 @@ coverage: $(TEST_RESULTS)
 # gets a run of its own. The reset synchronizer of rsd_hbmc is laid out alone. What is left above these
 # tops is wiring. The flow runs its steps one at a time and spreads each over NUM_CORES.
 SYNTH_TOPS ?= rsd_hbmc
-PC_UNITS := rsd_rmw rsd_ref rsd_bank rsd_sched rsd_rq rsd_pc_hold
+PC_UNITS := rsd_rmw rsd_ref rsd_bank rsd_sched rsd_rq rsd_rq_buf rsd_pc_hold
 AXI_PARTS := rsd_axi_rsplit rsd_axi_wsplit rsd_axi_rob rsd_axi_rdrain rsd_axi_ar_fifo rsd_axi_aw_fifo \
   rsd_axi_bresp rsd_axi_decerr rsd_axi_limit
 PNR_TOPS ?= $(PC_UNITS) rsd_init rsd_csr $(AXI_PARTS) rsd_rst_sync
