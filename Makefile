@@ -108,7 +108,7 @@ lint-format: $(RTL_LIST) FORCE
 # size only (make synth maps the full size).
 ELAB_FLAT_BUILDS := 16_8
 ELAB_UNIT_BUILDS := 48_32
-PC_UNITS := rsd_rq rsd_sched rsd_bank rsd_ref rsd_rmw
+PC_UNITS := rsd_rq rsd_rq_buf rsd_sched rsd_bank rsd_ref rsd_rmw
 TOP_UNITS := rsd_csr rsd_axi rsd_init rsd_pc
 ELAB_UNITS := $(PC_UNITS) $(filter-out rsd_pc,$(TOP_UNITS)) rsd_pc rsd_hbmc
 ELAB_TARGETS := $(foreach b,$(ELAB_UNIT_BUILDS),$(foreach u,$(ELAB_UNITS),elab-$(b)-$(u))) \
@@ -318,13 +318,14 @@ coverage: $(TEST_RESULTS)
 # they are in the block. The slang read peaks at about 7.5 GB. SYNTH_TOPS can name single modules instead,
 # whose runs bound only the paths inside them. Each run prints cells and area per top-level instance, and
 # its worst paths.
-# make pnr lays out each of PNR_TOPS at 16 banks and depth 8 from the same config and SDC, because the
-# whole block is past 40,000 cells at that size (262,889). A pseudo-channel (86,000 cells) is laid out as
-# its five units and the hold gates between them (rsd_pc_hold), because a run of 60,000 cells already takes
-# 18 GB. rsd_axi (75,654 cells) is past that too and is laid out as its nine submodules, each with the
-# parameters that rsd_axi gives it at this size. The two command FIFOs are one module at two depths, so each
-# gets a run of its own. The reset synchronizer of rsd_hbmc is laid out alone. What is left above these
-# tops is wiring. The flow runs its steps one at a time and spreads each over NUM_CORES.
+# make pnr lays out each of PNR_TOPS at 16 banks and depth 8 from the same config and SDC, because the whole
+# block is past 40,000 cells at that size (262,889). A pseudo-channel (86,000 cells) is laid out as its five
+# units, the data buffers of rsd_rq (rsd_rq_buf) and the hold gates between them (rsd_pc_hold), because a
+# run of 60,000 cells already takes 18 GB. rsd_axi (75,654 cells) is past that too and is laid out as its
+# nine submodules, each with the parameters that rsd_axi gives it at this size. The two command FIFOs are
+# one module at two depths, so each gets a run of its own. The reset synchronizer of rsd_hbmc is laid out
+# alone. What is left above these tops is wiring. The flow runs its steps one at a time and spreads each
+# over NUM_CORES.
 SYNTH_TOPS ?= rsd_hbmc
 PC_UNITS := rsd_rmw rsd_ref rsd_bank rsd_sched rsd_rq rsd_rq_buf rsd_pc_hold
 AXI_PARTS := rsd_axi_rsplit rsd_axi_wsplit rsd_axi_rob rsd_axi_rdrain rsd_axi_ar_fifo rsd_axi_aw_fifo \
@@ -356,7 +357,7 @@ pnr_module = $(or $(PNR_MODULE_$(1)),$(1))
 pnr_params = $(if $(filter $(1),$(AXI_PARTS)),$(PNR_PARAMS_$(1)),NUM_BANKS $(call banks,$(PNR_SIZE)) \
   QUEUE_DEPTH $(call depth,$(PNR_SIZE)))
 # Tops that hold the data buffers or the AXI queues, whose RAMs must map onto the macros
-MACRO_TOPS := rsd_hbmc rsd_pc rsd_axi rsd_rq
+MACRO_TOPS := rsd_hbmc rsd_pc rsd_axi rsd_rq_buf
 ORFS = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   WORK_HOME=$(CURDIR)/$(BUILD)/syn/$(1) FLOW_VARIANT=$(1) NUM_CORES=$(JOBS) RSD_TOP=$(3) \
   RSD_NUM_BANKS=$(call banks,$(2)) RSD_QUEUE_DEPTH=$(call depth,$(2))

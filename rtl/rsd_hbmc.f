@@ -21,8 +21,8 @@ rtl/rsd_rq_rdent.v
 rtl/rsd_rq_hazard.v
 rtl/rsd_rq_fwd.v
 rtl/rsd_rq_ret.v
-rtl/rsd_rq_buf.v
 rtl/rsd_rq.v
+rtl/rsd_rq_buf.v
 rtl/rsd_bank_timer.v
 rtl/rsd_bank_entry.v
 rtl/rsd_bank.v

@@ -6,5 +6,5 @@ rtl/rsd_rq_rdent.v
 rtl/rsd_rq_hazard.v
 rtl/rsd_rq_fwd.v
 rtl/rsd_rq_ret.v
-rtl/rsd_rq_buf.v
 rtl/rsd_rq.v
+rtl/rsd_rq_buf.v

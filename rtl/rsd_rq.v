@@ -1,4 +1,4 @@
-// Per-PC request queues, data buffers, row-hit CAM and ordering hazards.
+// Per-PC request queues, row-hit CAM and ordering hazards.
 module rsd_rq #(
     parameter integer NUM_BANKS = 48,
     parameter integer QUEUE_DEPTH = 32,
@@ -19,13 +19,8 @@ module rsd_rq #(
     axi_wr_chunk,
     axi_wr_mask,
     axi_wr_strb,
-    axi_wr_data,
     rq_wr_ready,
     rq_rd_done,
-    axi_drain_valid,
-    axi_drain_entry,
-    rq_drain_grant,
-    rq_drain_data,
     axi_free_valid,
     axi_free_entry,
     rmw_alloc_valid,
@@ -33,9 +28,7 @@ module rsd_rq #(
     rq_rmw_ready,
     rq_rmw_rentry,
     rq_rmw_done,
-    rmw_copy_valid,
     rmw_copy_rentry,
-    rmw_copy_wentry,
     rq_wr_part,
     cfg_rmw_reserve,
     cfg_urgent_age,
@@ -70,10 +63,27 @@ module rsd_rq #(
     sc_col_bank,
     sc_col_entry,
     sc_col_pos,
-    rq_wdata_valid,
-    rq_wdata,
     phy_rdata_valid,
-    phy_rdata,
+    rq_axi_wr_en,
+    rq_axi_wr_new,
+    rq_axi_wr_entry,
+    rq_rmw_copy_mask,
+    rq_ret_valid,
+    rq_ret_entry,
+    rq_ret_pos,
+    rq_copy_rbuf_wr_en,
+    rq_copy_rbuf_wr_addr,
+    rq_copy_rbuf_wr_data,
+    rq_copy_wbuf_rd_en,
+    rq_copy_wbuf_rd_addr,
+    rq_buf_fill_valid,
+    rq_buf_fill_wentry,
+    rq_buf_fill_rentry,
+    rq_buf_fill_mask,
+    rq_buf_rbuf_busy,
+    rq_buf_wbuf_busy,
+    rq_buf_wbuf_data,
+    rq_buf_wdata_owed,
     rq_quiet,
     rq_age_err,
     rq_stat_forward,
@@ -103,15 +113,10 @@ module rsd_rq #(
   input wire [RSD_CHUNK_W-1:0] axi_wr_chunk;
   input wire [RSD_CHUNK_COLS-1:0] axi_wr_mask;
   input wire [RSD_AXI_STRB_W-1:0] axi_wr_strb;
-  input wire [RSD_AXI_DATA_W-1:0] axi_wr_data;
   output wire rq_wr_ready;
 
-  // READ COMPLETION, DRAIN AND FREE
+  // READ COMPLETION AND FREE
   output wire [QUEUE_DEPTH-1:0] rq_rd_done;
-  input wire axi_drain_valid;
-  input wire [ENTRY_W-1:0] axi_drain_entry;
-  output wire rq_drain_grant;
-  output wire [RSD_AXI_DATA_W-1:0] rq_drain_data;  // one clock after the grant
   input wire axi_free_valid;
   input wire [ENTRY_W-1:0] axi_free_entry;
 
@@ -121,9 +126,7 @@ module rsd_rq #(
   output wire rq_rmw_ready;
   output wire [ENTRY_W-1:0] rq_rmw_rentry;
   output wire [QUEUE_DEPTH-1:0] rq_rmw_done;  // RMW read entries holding all their data
-  input wire rmw_copy_valid;
   input wire [ENTRY_W-1:0] rmw_copy_rentry;
-  input wire [ENTRY_W-1:0] rmw_copy_wentry;
   output wire [QUEUE_DEPTH-1:0] rq_wr_part;  // write entries with unfilled partial columns and no RMW read
   input wire [ENTRY_W:0] cfg_rmw_reserve;
 
@@ -167,11 +170,32 @@ module rsd_rq #(
   input wire [RSD_NUM_SLOTS*ENTRY_W-1:0] sc_col_entry;
   input wire [RSD_NUM_SLOTS*RSD_POS_W-1:0] sc_col_pos;
 
-  // PHY DATA
-  output wire [RSD_NUM_SLOTS-1:0] rq_wdata_valid;
-  output wire [RSD_NUM_SLOTS*RSD_COL_DATA_W-1:0] rq_wdata;
+  // PHY READ DATA VALID
   input wire [RSD_NUM_SLOTS-1:0] phy_rdata_valid;
-  input wire [RSD_NUM_SLOTS*RSD_COL_DATA_W-1:0] phy_rdata;
+
+  // TO RSD_RQ_BUF
+  output wire rq_axi_wr_en;
+  output wire rq_axi_wr_new;
+  output wire [ENTRY_W-1:0] rq_axi_wr_entry;
+  output wire [RSD_CHUNK_COLS-1:0] rq_rmw_copy_mask;
+  output wire [RSD_NUM_SLOTS-1:0] rq_ret_valid;
+  output wire [RSD_NUM_SLOTS*ENTRY_W-1:0] rq_ret_entry;
+  output wire [RSD_NUM_SLOTS*RSD_POS_W-1:0] rq_ret_pos;
+  output wire [RSD_CHUNK_COLS-1:0] rq_copy_rbuf_wr_en;
+  output wire [RSD_CHUNK_COLS*ENTRY_W-1:0] rq_copy_rbuf_wr_addr;
+  output wire [RSD_CHUNK_COLS*RSD_COL_DATA_W-1:0] rq_copy_rbuf_wr_data;
+  output wire [RSD_CHUNK_COLS-1:0] rq_copy_wbuf_rd_en;
+  output wire [RSD_CHUNK_COLS*ENTRY_W-1:0] rq_copy_wbuf_rd_addr;
+
+  // FROM RSD_RQ_BUF
+  input wire rq_buf_fill_valid;
+  input wire [ENTRY_W-1:0] rq_buf_fill_wentry;
+  input wire [ENTRY_W-1:0] rq_buf_fill_rentry;
+  input wire [RSD_CHUNK_COLS-1:0] rq_buf_fill_mask;
+  input wire [RSD_CHUNK_COLS-1:0] rq_buf_rbuf_busy;
+  input wire [RSD_CHUNK_COLS-1:0] rq_buf_wbuf_busy;
+  input wire [RSD_CHUNK_COLS*RSD_COL_DATA_W-1:0] rq_buf_wbuf_data;
+  input wire rq_buf_wdata_owed;
 
   // STATUS
   output wire rq_quiet;  // no write data owed and no read data outstanding
@@ -530,48 +554,27 @@ module rsd_rq #(
   // DATA BUFFERS
   wire wdata_owed;
 
-  rsd_rq_buf #(
-      .QUEUE_DEPTH(QUEUE_DEPTH)
-  ) u_buf (
-      .clk(clk),
-      .rst_n(rst_n),
-      .axi_wr_en(wr_take || wr_merge),
-      .axi_wr_new(wr_take),
-      .axi_wr_entry(wr_merge ? merge_entry : wr_entry),
-      .axi_wr_strb(axi_wr_strb),
-      .axi_wr_data(axi_wr_data),
-      .rmw_copy_valid(rmw_copy_valid),
-      .rmw_copy_rentry(rmw_copy_rentry),
-      .rmw_copy_wentry(rmw_copy_wentry),
-      .rmw_copy_mask(rd_mask[rmw_copy_rentry*COLS+:COLS]),
-      .fill_valid(fill_valid),
-      .fill_wentry(fill_wentry),
-      .fill_rentry(fill_rentry),
-      .fill_mask(fill_mask),
-      .axi_drain_valid(axi_drain_valid),
-      .axi_drain_entry(axi_drain_entry),
-      .rq_drain_grant(rq_drain_grant),
-      .rq_drain_data(rq_drain_data),
-      .ret_valid(ret_valid),
-      .ret_entry(ret_entry),
-      .ret_pos(ret_pos),
-      .phy_rdata(phy_rdata),
-      .rbuf_busy(rbuf_busy),
-      .copy_rbuf_wr_en(copy_rbuf_wr_en),
-      .copy_rbuf_wr_addr(copy_rbuf_wr_addr),
-      .copy_rbuf_wr_data(copy_rbuf_wr_data),
-      .copy_wbuf_rd_en(copy_wbuf_rd_en),
-      .copy_wbuf_rd_addr(copy_wbuf_rd_addr),
-      .wbuf_busy(wbuf_busy),
-      .wbuf_data(wbuf_data),
-      .sc_col_valid(sc_col_valid),
-      .sc_col_write(sc_col_write),
-      .sc_col_entry(sc_col_entry),
-      .sc_col_pos(sc_col_pos),
-      .rq_wdata_valid(rq_wdata_valid),
-      .rq_wdata(rq_wdata),
-      .wdata_owed(wdata_owed)
-  );
+  assign rq_axi_wr_en = wr_take || wr_merge;
+  assign rq_axi_wr_new = wr_take;
+  assign rq_axi_wr_entry = wr_merge ? merge_entry : wr_entry;
+  assign rq_rmw_copy_mask = rd_mask[rmw_copy_rentry*COLS+:COLS];
+  assign rq_ret_valid = ret_valid;
+  assign rq_ret_entry = ret_entry;
+  assign rq_ret_pos = ret_pos;
+  assign rq_copy_rbuf_wr_en = copy_rbuf_wr_en;
+  assign rq_copy_rbuf_wr_addr = copy_rbuf_wr_addr;
+  assign rq_copy_rbuf_wr_data = copy_rbuf_wr_data;
+  assign rq_copy_wbuf_rd_en = copy_wbuf_rd_en;
+  assign rq_copy_wbuf_rd_addr = copy_wbuf_rd_addr;
+
+  assign fill_valid = rq_buf_fill_valid;
+  assign fill_wentry = rq_buf_fill_wentry;
+  assign fill_rentry = rq_buf_fill_rentry;
+  assign fill_mask = rq_buf_fill_mask;
+  assign rbuf_busy = rq_buf_rbuf_busy;
+  assign wbuf_busy = rq_buf_wbuf_busy;
+  assign wbuf_data = rq_buf_wbuf_data;
+  assign wdata_owed = rq_buf_wdata_owed;
 
   // ROW HITS
   wire [QUEUE_DEPTH-1:0] rd_hit;

@@ -61,10 +61,15 @@ set flop_driven_inputs [dict create \
   } \
   rsd_rq {
     rst_n axi_rd_bank axi_rd_row axi_rd_chunk axi_rd_mask axi_wr_bank axi_wr_row
-    axi_wr_chunk axi_wr_mask axi_wr_strb axi_wr_data axi_drain_entry axi_free_entry
-    rmw_alloc_wentry rmw_copy_valid rmw_copy_rentry rmw_copy_wentry cfg_age_cap
-    sc_row_valid sc_row_cmd sc_row_bank sc_row_row sc_col_valid sc_col_write sc_col_ap
-    sc_col_bank sc_col_entry sc_col_pos
+    axi_wr_chunk axi_wr_mask axi_wr_strb axi_free_entry rmw_alloc_wentry rmw_copy_rentry
+    cfg_age_cap sc_row_valid sc_row_cmd sc_row_bank sc_row_row sc_col_valid sc_col_write
+    sc_col_ap sc_col_bank sc_col_entry sc_col_pos rq_buf_fill_valid rq_buf_fill_wentry
+    rq_buf_fill_rentry rq_buf_fill_mask
+  } \
+  rsd_rq_buf {
+    rst_n axi_wr_strb axi_wr_data rmw_copy_valid rmw_copy_rentry rmw_copy_wentry
+    axi_drain_entry copy_rbuf_wr_addr copy_rbuf_wr_data copy_wbuf_rd_addr sc_col_valid
+    sc_col_write sc_col_entry sc_col_pos
   } \
   rsd_sched {
     rst_n cfg_row_policy cfg_idle_close rq_rd_bank rq_rd_row rq_rd_chunk rq_rd_older

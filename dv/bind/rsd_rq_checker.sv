@@ -46,14 +46,8 @@ module rsd_rq_checker #(
     input logic [3:0] rmw_mask,
     input logic [QUEUE_DEPTH-1:0] rq_rd_done,
     input logic [QUEUE_DEPTH-1:0] rq_rmw_done,
-    input logic axi_drain_valid,
-    input logic [$clog2(QUEUE_DEPTH)-1:0] axi_drain_entry,
-    input logic rq_drain_grant,
     input logic axi_free_valid,
     input logic [$clog2(QUEUE_DEPTH)-1:0] axi_free_entry,
-    input logic rmw_copy_valid,
-    input logic [$clog2(QUEUE_DEPTH)-1:0] rmw_copy_rentry,
-    input logic [$clog2(QUEUE_DEPTH)-1:0] rmw_copy_wentry,
     input logic fill_valid,
     input logic [QUEUE_DEPTH*4-1:0] rq_rd_issue,
     input logic [QUEUE_DEPTH*4-1:0] rq_wr_issue,
@@ -72,7 +66,6 @@ module rsd_rq_checker #(
     input logic [1:0] sc_col_write,
     input logic [2*$clog2(QUEUE_DEPTH)-1:0] sc_col_entry,
     input logic [3:0] sc_col_pos,
-    input logic [1:0] rq_wdata_valid,
     input logic [1:0] phy_rdata_valid,
     input logic [5:0] ret_count,
     input logic [1:0] ret_head,
@@ -370,15 +363,6 @@ module rsd_rq_checker #(
   a_free_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
       axi_free_valid |-> rd_valid[axi_free_entry] && !rd_rmw[axi_free_entry] && rq_rd_done[axi_free_entry]);
-  a_drain_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      axi_drain_valid |-> rq_rd_done[axi_drain_entry]);
-  a_drain_grant :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rq_drain_grant == (axi_drain_valid && !rmw_copy_valid));
-  a_copy_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rmw_copy_valid |-> rq_rmw_done[rmw_copy_rentry] && wr_valid[rmw_copy_wentry] && wr_rmw_open[rmw_copy_wentry]);
   a_fill_blocks_axi :
   assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> !rq_wr_ready);
   a_done_disjoint :
@@ -481,17 +465,7 @@ module rsd_rq_checker #(
   a_age_err_from_wait :
   assert property (@(posedge clk) disable iff (!rst_n) rq_age_err == $past(over_cap_now, 2));
 
-  // WRITE DATA AND RETURN TAGS
-  for (genvar slot = 0; slot < 2; slot++) begin : g_slot
-    a_wdata_latency :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        sc_col_valid[slot] && sc_col_write[slot] |-> ##2 rq_wdata_valid[slot]);
-    a_wdata_source :
-    assert property (@(posedge clk) disable iff (!rst_n) rq_wdata_valid[slot] |-> $past(
-        sc_col_valid[slot] && sc_col_write[slot], 2
-    ));
-  end
-
+  // RETURN TAGS
   a_ret_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       ret_count == FIFO_DEPTH |-> !(|(sc_col_valid & ~sc_col_write)) || (|phy_rdata_valid));
@@ -550,14 +524,8 @@ bind rsd_rq rsd_rq_checker #(
     .rmw_mask(rmw_mask),
     .rq_rd_done(rq_rd_done),
     .rq_rmw_done(rq_rmw_done),
-    .axi_drain_valid(axi_drain_valid),
-    .axi_drain_entry(axi_drain_entry),
-    .rq_drain_grant(rq_drain_grant),
     .axi_free_valid(axi_free_valid),
     .axi_free_entry(axi_free_entry),
-    .rmw_copy_valid(rmw_copy_valid),
-    .rmw_copy_rentry(rmw_copy_rentry),
-    .rmw_copy_wentry(rmw_copy_wentry),
     .fill_valid(fill_valid),
     .rq_rd_issue(rq_rd_issue),
     .rq_wr_issue(rq_wr_issue),
@@ -576,7 +544,6 @@ bind rsd_rq rsd_rq_checker #(
     .sc_col_write(sc_col_write),
     .sc_col_entry(sc_col_entry),
     .sc_col_pos(sc_col_pos),
-    .rq_wdata_valid(rq_wdata_valid),
     .phy_rdata_valid(phy_rdata_valid),
     .ret_count(u_ret.count_q),
     .ret_head({

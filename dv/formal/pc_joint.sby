@@ -1,7 +1,8 @@
-# k-induction, depth 4. rsd_rq, rsd_sched and rsd_bank at 4 banks and QUEUE_DEPTH 4, connected as in
-# rsd_pc, with the small timing set. Every command on the port is legal, the mode and urgent order
-# properties of rsd_sched hold with the queue state of rsd_rq, and the hit bits and age matrices of
-# rsd_rq agree with rsd_bank. Refresh, initialization, the channel stop, updates and RMW are held off.
+# k-induction, depth 4. rsd_rq with its data buffers, rsd_sched and rsd_bank at 4 banks and
+# QUEUE_DEPTH 4, connected as in rsd_pc, with the small timing set. Every command on the port is legal,
+# the mode and urgent order properties of rsd_sched hold with the queue state of rsd_rq, and the hit bits
+# and age matrices of rsd_rq agree with rsd_bank. Refresh, initialization, the channel stop, updates and
+# RMW are held off.
 [options]
 mode prove
 depth 4

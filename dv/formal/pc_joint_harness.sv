@@ -1,4 +1,4 @@
-// rsd_rq, rsd_sched and rsd_bank connected as in rsd_pc.
+// rsd_rq with its data buffers, rsd_sched and rsd_bank connected as in rsd_pc.
 module pc_joint_harness #(
     parameter integer NUM_BANKS = 4,
     parameter integer QUEUE_DEPTH = 4,
@@ -135,6 +135,28 @@ module pc_joint_harness #(
   logic [2*COLS-1:0] rq_stat_forward;
   logic rq_stat_merge;
 
+  // DATA BUFFERS
+  logic rq_axi_wr_en;
+  logic rq_axi_wr_new;
+  logic [ENTRY_W-1:0] rq_axi_wr_entry;
+  logic [COLS-1:0] rq_rmw_copy_mask;
+  logic [SLOTS-1:0] rq_ret_valid;
+  logic [SLOTS*ENTRY_W-1:0] rq_ret_entry;
+  logic [SLOTS*RSD_POS_W-1:0] rq_ret_pos;
+  logic [COLS-1:0] rq_copy_rbuf_wr_en;
+  logic [COLS*ENTRY_W-1:0] rq_copy_rbuf_wr_addr;
+  logic [COLS*RSD_COL_DATA_W-1:0] rq_copy_rbuf_wr_data;
+  logic [COLS-1:0] rq_copy_wbuf_rd_en;
+  logic [COLS*ENTRY_W-1:0] rq_copy_wbuf_rd_addr;
+  logic rq_buf_fill_valid;
+  logic [ENTRY_W-1:0] rq_buf_fill_wentry;
+  logic [ENTRY_W-1:0] rq_buf_fill_rentry;
+  logic [COLS-1:0] rq_buf_fill_mask;
+  logic [COLS-1:0] rq_buf_rbuf_busy;
+  logic [COLS-1:0] rq_buf_wbuf_busy;
+  logic [COLS*RSD_COL_DATA_W-1:0] rq_buf_wbuf_data;
+  logic rq_buf_wdata_owed;
+
   // BANK STATE
   logic [NUM_BANKS-1:0] bk_open;
   logic [NUM_BANKS*ROW_W-1:0] bk_row;
@@ -217,13 +239,8 @@ module pc_joint_harness #(
       .axi_wr_chunk(axi_wr_chunk),
       .axi_wr_mask(axi_wr_mask),
       .axi_wr_strb({RSD_AXI_STRB_W{1'b1}}),
-      .axi_wr_data({RSD_AXI_DATA_W{1'b0}}),
       .rq_wr_ready(rq_wr_ready),
       .rq_rd_done(rq_rd_done),
-      .axi_drain_valid(1'b0),
-      .axi_drain_entry({ENTRY_W{1'b0}}),
-      .rq_drain_grant(rq_drain_grant),
-      .rq_drain_data(rq_drain_data),
       .axi_free_valid(axi_free_valid),
       .axi_free_entry(axi_free_entry),
       .rmw_alloc_valid(1'b0),
@@ -231,9 +248,7 @@ module pc_joint_harness #(
       .rq_rmw_ready(rq_rmw_ready),
       .rq_rmw_rentry(rq_rmw_rentry),
       .rq_rmw_done(rq_rmw_done),
-      .rmw_copy_valid(1'b0),
       .rmw_copy_rentry({ENTRY_W{1'b0}}),
-      .rmw_copy_wentry({ENTRY_W{1'b0}}),
       .rq_wr_part(rq_wr_part),
       .cfg_rmw_reserve({(ENTRY_W + 1) {1'b0}}),
       .cfg_urgent_age(URGENT_AGE),
@@ -268,14 +283,74 @@ module pc_joint_harness #(
       .sc_col_bank(sc_col_bank),
       .sc_col_entry(sc_col_entry),
       .sc_col_pos(sc_col_pos),
-      .rq_wdata_valid(rq_wdata_valid),
-      .rq_wdata(rq_wdata),
       .phy_rdata_valid(phy_rdata_valid),
-      .phy_rdata({SLOTS * RSD_COL_DATA_W{1'b0}}),
+      .rq_axi_wr_en(rq_axi_wr_en),
+      .rq_axi_wr_new(rq_axi_wr_new),
+      .rq_axi_wr_entry(rq_axi_wr_entry),
+      .rq_rmw_copy_mask(rq_rmw_copy_mask),
+      .rq_ret_valid(rq_ret_valid),
+      .rq_ret_entry(rq_ret_entry),
+      .rq_ret_pos(rq_ret_pos),
+      .rq_copy_rbuf_wr_en(rq_copy_rbuf_wr_en),
+      .rq_copy_rbuf_wr_addr(rq_copy_rbuf_wr_addr),
+      .rq_copy_rbuf_wr_data(rq_copy_rbuf_wr_data),
+      .rq_copy_wbuf_rd_en(rq_copy_wbuf_rd_en),
+      .rq_copy_wbuf_rd_addr(rq_copy_wbuf_rd_addr),
+      .rq_buf_fill_valid(rq_buf_fill_valid),
+      .rq_buf_fill_wentry(rq_buf_fill_wentry),
+      .rq_buf_fill_rentry(rq_buf_fill_rentry),
+      .rq_buf_fill_mask(rq_buf_fill_mask),
+      .rq_buf_rbuf_busy(rq_buf_rbuf_busy),
+      .rq_buf_wbuf_busy(rq_buf_wbuf_busy),
+      .rq_buf_wbuf_data(rq_buf_wbuf_data),
+      .rq_buf_wdata_owed(rq_buf_wdata_owed),
       .rq_quiet(rq_quiet),
       .rq_age_err(rq_age_err),
       .rq_stat_forward(rq_stat_forward),
       .rq_stat_merge(rq_stat_merge)
+  );
+
+  rsd_rq_buf #(
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .axi_wr_en(rq_axi_wr_en),
+      .axi_wr_new(rq_axi_wr_new),
+      .axi_wr_entry(rq_axi_wr_entry),
+      .axi_wr_strb({RSD_AXI_STRB_W{1'b1}}),
+      .axi_wr_data({RSD_AXI_DATA_W{1'b0}}),
+      .rmw_copy_valid(1'b0),
+      .rmw_copy_rentry({ENTRY_W{1'b0}}),
+      .rmw_copy_wentry({ENTRY_W{1'b0}}),
+      .rmw_copy_mask(rq_rmw_copy_mask),
+      .fill_valid(rq_buf_fill_valid),
+      .fill_wentry(rq_buf_fill_wentry),
+      .fill_rentry(rq_buf_fill_rentry),
+      .fill_mask(rq_buf_fill_mask),
+      .axi_drain_valid(1'b0),
+      .axi_drain_entry({ENTRY_W{1'b0}}),
+      .rq_drain_grant(rq_drain_grant),
+      .rq_drain_data(rq_drain_data),
+      .ret_valid(rq_ret_valid),
+      .ret_entry(rq_ret_entry),
+      .ret_pos(rq_ret_pos),
+      .phy_rdata({SLOTS * RSD_COL_DATA_W{1'b0}}),
+      .rbuf_busy(rq_buf_rbuf_busy),
+      .copy_rbuf_wr_en(rq_copy_rbuf_wr_en),
+      .copy_rbuf_wr_addr(rq_copy_rbuf_wr_addr),
+      .copy_rbuf_wr_data(rq_copy_rbuf_wr_data),
+      .copy_wbuf_rd_en(rq_copy_wbuf_rd_en),
+      .copy_wbuf_rd_addr(rq_copy_wbuf_rd_addr),
+      .wbuf_busy(rq_buf_wbuf_busy),
+      .wbuf_data(rq_buf_wbuf_data),
+      .sc_col_valid(sc_col_valid),
+      .sc_col_write(sc_col_write),
+      .sc_col_entry(sc_col_entry),
+      .sc_col_pos(sc_col_pos),
+      .rq_wdata_valid(rq_wdata_valid),
+      .rq_wdata(rq_wdata),
+      .wdata_owed(rq_buf_wdata_owed)
   );
 
   rsd_bank #(

@@ -5,7 +5,7 @@ VERILATOR ?= verilator
 SEEDS ?= 1 2 3
 
 RTL := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/rsd_rq.f)) $(ROOT)/rtl/rsd_ram_1r1w.v
-SOURCES := $(ROOT)/dv/unit/rq/tb_rq.sv $(ROOT)/dv/bind/rsd_rq_checker.sv $(RTL)
+SOURCES := $(ROOT)/dv/unit/rq/tb_rq.sv $(ROOT)/dv/bind/rsd_rq_checker.sv $(ROOT)/dv/bind/rsd_rq_buf_checker.sv $(RTL)
 FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style -I$(ROOT)/rtl/include --top-module tb_rq \
   -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og"
 

@@ -1,4 +1,4 @@
-// Unit testbench of rsd_rq with a scheduler, PHY, drain and RMW agent and a shadow-memory model.
+// Unit testbench of rsd_rq and rsd_rq_buf with a scheduler, PHY, drain and RMW agent and a shadow-memory model.
 
 module tb_rq;
 
@@ -96,6 +96,26 @@ module tb_rq;
   wire rq_age_err;
   wire [7:0] rq_stat_forward;
   wire rq_stat_merge;
+  wire rq_axi_wr_en;
+  wire rq_axi_wr_new;
+  wire [ENTRY_W-1:0] rq_axi_wr_entry;
+  wire [COLS-1:0] rq_rmw_copy_mask;
+  wire [SLOTS-1:0] rq_ret_valid;
+  wire [SLOTS*ENTRY_W-1:0] rq_ret_entry;
+  wire [SLOTS*RSD_POS_W-1:0] rq_ret_pos;
+  wire [COLS-1:0] rq_copy_rbuf_wr_en;
+  wire [COLS*ENTRY_W-1:0] rq_copy_rbuf_wr_addr;
+  wire [COLS*DATA_W-1:0] rq_copy_rbuf_wr_data;
+  wire [COLS-1:0] rq_copy_wbuf_rd_en;
+  wire [COLS*ENTRY_W-1:0] rq_copy_wbuf_rd_addr;
+  wire rq_buf_fill_valid;
+  wire [ENTRY_W-1:0] rq_buf_fill_wentry;
+  wire [ENTRY_W-1:0] rq_buf_fill_rentry;
+  wire [COLS-1:0] rq_buf_fill_mask;
+  wire [COLS-1:0] rq_buf_rbuf_busy;
+  wire [COLS-1:0] rq_buf_wbuf_busy;
+  wire [COLS*DATA_W-1:0] rq_buf_wbuf_data;
+  wire rq_buf_wdata_owed;
 
   rsd_rq #(
       .NUM_BANKS(NUM_BANKS),
@@ -103,6 +123,67 @@ module tb_rq;
       .ROW_W(ROW_W)
   ) dut (
       .*
+  );
+
+  // The data buffers sit beside rsd_rq in rsd_pc, and are wired here as there.
+  rsd_rq_buf #(
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .axi_wr_en(rq_axi_wr_en),
+      .axi_wr_new(rq_axi_wr_new),
+      .axi_wr_entry(rq_axi_wr_entry),
+      .axi_wr_strb(axi_wr_strb),
+      .axi_wr_data(axi_wr_data),
+      .rmw_copy_valid(rmw_copy_valid),
+      .rmw_copy_rentry(rmw_copy_rentry),
+      .rmw_copy_wentry(rmw_copy_wentry),
+      .rmw_copy_mask(rq_rmw_copy_mask),
+      .fill_valid(rq_buf_fill_valid),
+      .fill_wentry(rq_buf_fill_wentry),
+      .fill_rentry(rq_buf_fill_rentry),
+      .fill_mask(rq_buf_fill_mask),
+      .axi_drain_valid(axi_drain_valid),
+      .axi_drain_entry(axi_drain_entry),
+      .rq_drain_grant(rq_drain_grant),
+      .rq_drain_data(rq_drain_data),
+      .ret_valid(rq_ret_valid),
+      .ret_entry(rq_ret_entry),
+      .ret_pos(rq_ret_pos),
+      .phy_rdata(phy_rdata),
+      .rbuf_busy(rq_buf_rbuf_busy),
+      .copy_rbuf_wr_en(rq_copy_rbuf_wr_en),
+      .copy_rbuf_wr_addr(rq_copy_rbuf_wr_addr),
+      .copy_rbuf_wr_data(rq_copy_rbuf_wr_data),
+      .copy_wbuf_rd_en(rq_copy_wbuf_rd_en),
+      .copy_wbuf_rd_addr(rq_copy_wbuf_rd_addr),
+      .wbuf_busy(rq_buf_wbuf_busy),
+      .wbuf_data(rq_buf_wbuf_data),
+      .sc_col_valid(sc_col_valid),
+      .sc_col_write(sc_col_write),
+      .sc_col_entry(sc_col_entry),
+      .sc_col_pos(sc_col_pos),
+      .rq_wdata_valid(rq_wdata_valid),
+      .rq_wdata(rq_wdata),
+      .wdata_owed(rq_buf_wdata_owed)
+  );
+
+  // rsd_pc carries this checker by bind.
+  rsd_rq_request_checker #(
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_request_checker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .axi_drain_valid(axi_drain_valid),
+      .axi_drain_entry(axi_drain_entry),
+      .rq_rd_done(rq_rd_done),
+      .rmw_copy_valid(rmw_copy_valid),
+      .rmw_copy_rentry(rmw_copy_rentry),
+      .rmw_copy_wentry(rmw_copy_wentry),
+      .rq_rmw_done(rq_rmw_done),
+      .wr_valid(dut.wr_valid),
+      .wr_rmw_open(dut.u_wrent.rmw_open_q)
   );
 
   // TEST CONTROL
