@@ -12,16 +12,17 @@ Unit        Instances Job
 =========== ========= ===========================================================================
 rsd_axi     1         AXI4 slave, address map, burst split, write packing, B order, per-ID reorder,
                       R drain
-rsd_rq      1 per PC  Read and write entries, data buffers, row-hit CAM, age matrices, hazards,
-                      forwarding, merging, read return tags, write data to the PHY
+rsd_rq      1 per PC  Read and write entries, row-hit CAM, age matrices, hazards, forwarding,
+                      merging, read return tags, control of the data buffers
 rsd_bank    1 per PC  Open rows and timers in slot units, legality flags for the next clock
 rsd_sched   1 per PC  Three-stage scheduler and the PHY command registers
 rsd_ref     1 per PC  Refresh debt, temperature rate, all-bank fallback, self-refresh
 rsd_rmw     1 per PC  Read-merge-write control
 rsd_init    1         Initialization table, PHY updates, channel stop
 rsd_csr     1         APB registers, errors, activity counters
-rsd_pc      1 per PC  Wrapper of the per-PC units, with the refresh and update holds between
-                      rsd_rq and rsd_sched in rsd_pc_hold
+rsd_pc      1 per PC  Wrapper of the per-PC units. It holds the data buffers of rsd_rq beside it
+                      (rsd_rq_buf, with the write data to the PHY), and the refresh and update
+                      holds between rsd_rq and rsd_sched (rsd_pc_hold)
 =========== ========= ===========================================================================
 
 Signal prefixes name the driving unit: axi\_, rq\_, sc\_, bk\_, ref\_, rmw\_, init\_, csr\_ and cfg\_ (a
