@@ -79,7 +79,7 @@ export IO_CONSTRAINTS = $(if $(filter $(RSD_TOP),$(RSD_RQ_TOPS)),$(RSD_ROOT)/syn
 export MAX_ROUTING_LAYER = $(if $(filter $(RSD_TOP),$(RSD_RQ_TOPS)),M9,M7)
 
 # CLOCK TREE
-# A tree of BUFx16f reaches the flops and macros of rsd_rq about
+# A tree of BUFx16f reached the flops and macros of rsd_rq with its buffers about
 # 40 ps sooner than one of BUFx24 at the slow corner, and each of those
 # picoseconds is hold padding on the input paths.
 export CTS_BUF_LIST = $(if $(filter $(RSD_TOP),$(RSD_RQ_TOPS)),BUFx16f_ASAP7_75t_R,)

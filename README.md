@@ -20,7 +20,7 @@ clock. The RTL is Verilog-2005 on a single 400 MHz clock, one sixteenth of the p
  | rsd_pc (PC0)        | | rsd_pc (PC1)        |<-- temperature
  |  rsd_rq   rsd_rmw   | |  rsd_rq   rsd_rmw   |
  |  rsd_sched rsd_bank | |  rsd_sched rsd_bank |
- |  rsd_ref            | |  rsd_ref            |
+ |  rsd_ref rsd_rq_buf | |  rsd_ref rsd_rq_buf |
  +---------------------+ +---------------------+
    | 1 row + 2 column slots, write and read data per PC
    v
@@ -72,17 +72,30 @@ every step.
 | mutants-ci | every row of the mutant table (dv/mutants), each against its test |
 | model | Murphi models of the ordering protocol with rumur (outside CI) |
 | synth | full-size synthesis and timing of the whole block on ASAP7 at the slow corner (outside CI) |
-| pnr | the OpenROAD flow at 16 banks and depth 8, one run per unit (outside CI) |
+| pnr | the OpenROAD flow at 16 banks and depth 8, one run per layout top (outside CI) |
 | gate | the netlist at 16 banks and depth 8 out of reset from X in Icarus (gate-reset) and running smoke (gate-smoke) (outside CI) |
 
 make synth times the whole block at full size (48 banks, depth 32) in one run from one config and SDC.
 Synthesis is hierarchical, so ABC maps one kept module at a time and the report gives cells and area per
 unit. `make synth-<module>` times any module alone. At 16 banks and depth 8 the whole block is
-262,889 cells, well past the 40,000 at which one layout run fits this machine, so `make pnr` lays out the units
-one by one (rsd_rmw, rsd_ref, rsd_bank, rsd_sched, rsd_rq, rsd_init, rsd_csr). rsd_axi (75,654 cells at that
-size) is laid out as its eight parts (make pnr-rsd_axi), each with the parameters rsd_axi gives it, which the
-Makefile derives from the same definitions. Only the outstanding counters and ready flops of rsd_axi's own
-top level are left out of its layout.
+262,889 cells, well past the 40,000 at which one layout run fits this machine, so `make pnr` lays out every
+piece of logic of rsd_hbmc as a top of its own, one after another, from the same config and SDC:
+
+- the units rsd_rmw, rsd_ref, rsd_bank, rsd_sched, rsd_init and rsd_csr, whole;
+- rsd_rq (42,676 cells at that size) in two parts, because its detailed routing as one run was killed at
+  19.9 GB, less than half way through its first pass: the data buffers with their 48 macros (rsd_rq_buf, which
+  rsd_pc holds beside rsd_rq) and the rest of the unit (rsd_rq);
+- the refresh and update holds between rsd_rq and rsd_sched (rsd_pc_hold), which have no clock, so their
+  port delays refer to a virtual clock of the same period;
+- rsd_axi (75,654 cells) as its nine parts (make pnr-rsd_axi), each with the parameters rsd_axi gives it,
+  which the Makefile derives from the same definitions (the two command FIFOs are one module at two depths,
+  so each gets a run of its own);
+- the reset synchronizer (rsd_rst_sync).
+
+What rsd_hbmc, rsd_pc and rsd_axi hold above these tops is wiring. A layout passes when every net is routed,
+the router reports no DRC or antenna violation, check_setup finds every port with its delays and every
+endpoint clocked, and no setup or hold slack is negative at the WC and BC corners. make pnr lays out every
+top even when one fails, and fails if any did.
 
 ## Measured results
 
@@ -137,48 +150,55 @@ on each port of that module and 10% on the inputs that a flop drives inside rsd_
 together grant a path that crosses both units up to 120% of the clock. They bound the paths inside each unit
 only, and the block run is the one that shows 400 MHz for the block.
 
-Layout at 16 banks and depth 8 (make pnr-<unit>, WC and BC corners, instances after layout without fill):
+Layout at 16 banks and depth 8 (make pnr-<top>, WC and BC corners, instances after layout without fill). Every
+row passes, with every net routed and no router DRC or antenna violation:
 
-| unit | instances | routed | DRC | setup slack WC / BC | hold slack WC / BC |
-| --- | --- | --- | --- | --- | --- |
-| rsd_rmw | 862 | every net | 0 | +69.9 / +276.8 ps | +27.0 / +7.2 ps |
-| rsd_ref | 4,965 | every net | 0 | +353.2 / +406.0 ps | +19.1 / +3.3 ps |
-| rsd_bank | 15,941 | every net | 0 | +387.8 / +828.1 ps | +32.2 / +6.3 ps |
-| rsd_init | 8,688 | every net | 0 | +753.1 / +1,114.1 ps | +24.4 / +6.3 ps |
-| rsd_csr | 16,844 | every net | 0 | +94.1 / +292.7 ps | +39.2 / +3.1 ps |
-| rsd_axi_decerr | 931 | every net | 0 | +1,163.4 / +1,318.4 ps | +10.7 / +8.9 ps |
-| rsd_axi_rsplit | 1,772 | every net | 0 | +112.6 / +292.5 ps | +16.7 / +8.2 ps |
-| rsd_axi_ar_fifo | 2,514 | every net | 0 | +783.8 / +1,119.8 ps | +32.6 / +15.5 ps |
-| rsd_axi_bresp | 4,765 | every net | 0 | +441.6 / +982.6 ps | +12.3 / +8.1 ps |
-| rsd_axi_rdrain | 23,396 after synthesis | stopped in clock-tree synthesis (hold repair) | | | |
-| rsd_sched | 40,545 | every net | 0 | +172.2 / +844.8 ps | +37.8 / +4.6 ps |
-| rsd_rq | 42,676 after synthesis | stopped in clock-tree synthesis (detailed placement of the hold buffers failed) | | | |
-| rsd_axi_rob | 11,861 after synthesis, 16,970 after global routing | not finished (detailed routing stopped after its first pass, 3,280 violations) | | -316.7 ps at WC after global routing | +11.1 ps at BC after global routing |
-| rsd_axi_wsplit | 11,305 after synthesis, 19,870 after global routing | not finished (detailed routing stopped after its first pass, 3,481 violations) | | +12.1 ps at WC after global routing | +10.0 ps at BC after global routing |
-| rsd_axi_aw_fifo | 22,991 after synthesis | not run | | | |
+| top | instances | setup slack WC / BC | hold slack WC / BC | flow time, peak memory |
+| --- | --- | --- | --- | --- |
+| rsd_rmw | 862 | +69.9 / +276.8 ps | +27.0 / +7.2 ps | 2.8 min, 0.9 GB |
+| rsd_ref | 4,965 | +353.2 / +406.0 ps | +19.1 / +3.3 ps | 11.6 min, 1.7 GB |
+| rsd_bank | 15,941 | +387.8 / +828.1 ps | +32.2 / +6.3 ps | 40.4 min, 4.4 GB |
+| rsd_sched | 40,545 | +172.2 / +844.8 ps | +37.8 / +4.6 ps | 107 min, 13.4 GB |
+RQ_ROWS| rsd_pc_hold | 1,178 | +74.0 / +282.9 ps | +149.4 / +110.7 ps | 1.9 min, 0.9 GB |
+| rsd_init | 8,688 | +753.1 / +1,114.1 ps | +24.4 / +6.3 ps | 20.1 min, 2.6 GB |
+| rsd_csr | 16,844 | +94.1 / +292.7 ps | +39.2 / +3.1 ps | 20.6 min, 4.6 GB |
+| rsd_axi_rsplit | 1,772 | +112.6 / +292.5 ps | +16.7 / +8.2 ps | 4.0 min, 1.1 GB |
+| rsd_axi_wsplit | 19,834 | +69.7 / +277.3 ps | +36.3 / +6.9 ps | 44.5 min, 4.7 GB |
+| rsd_axi_rob | 19,873 | +51.8 / +264.6 ps | +44.0 / +7.1 ps | 47.9 min, 5.0 GB |
+| rsd_axi_rdrain | 32,739 | +53.6 / +273.7 ps | +48.9 / +6.9 ps | 51.3 min, 8.3 GB |
+| rsd_axi_ar_fifo | 2,514 | +783.8 / +1,119.8 ps | +32.6 / +15.5 ps | 6.2 min, 1.1 GB |
+| rsd_axi_aw_fifo | 30,549 | +718.3 / +1,061.0 ps | +72.5 / +12.4 ps | 42.1 min, 7.6 GB |
+| rsd_axi_bresp | 4,765 | +441.6 / +982.6 ps | +12.3 / +8.1 ps | 10.8 min, 1.6 GB |
+| rsd_axi_decerr | 931 | +1,163.4 / +1,318.4 ps | +10.7 / +8.9 ps | 2.6 min, 0.9 GB |
+| rsd_axi_limit | 210 | +265.8 / +365.8 ps | +21.3 / +9.1 ps | 1.3 min, 1.0 GB |
+| rsd_rst_sync | 37 | +1,262.5 / +1,363.1 ps | +21.9 / +15.1 ps | 1.2 min, 0.9 GB |
 
-The rsd_ref and rsd_csr rows are of the RTL of this release: rsd_ref of commit 6b61eb2 (8.1 minutes, 3.4 GB)
-and rsd_csr of commit 9c7c2ac (26.2 minutes, 6.1 GB), whose rsd_csr and include files have not changed since.
-The rsd_init row is of commit 0431fd5, and rsd_init has not changed since either. The rsd_sched and rsd_rq
-rows are of the RTL of this release. rsd_sched has its core at 30 percent utilization (at 40 percent global
-routing ended with 47 overflows, and at 35 percent detailed routing still had 12,412 violations after three
-iterations). Its detailed routing went from 33,567 violations to none in ten iterations, and the run took 107
-minutes and 13.4 GB at its peak. In rsd_rq hold repair found 10,619 endpoints, the worst at -569 ps on the
-data inputs of the write-buffer macros, and detailed placement failed on the 1,128 buffers it inserted
-(DPL-0036), 19 minutes into the run. Every other row predates the repairs of the last three rounds, and
-rsd_rmw, rsd_bank and the parts of rsd_axi are unchanged since. rsd_rmw and rsd_bank were laid out before the
-fix that turns recovery and removal checks off at the floorplan step, where the unbuffered reset then kept the
-setup repair busy without changing the netlist.
+The flow time is the sum of the flow's step logs, and the peak memory the largest of any step, both on a
+machine shared with other builds. The runs were made one top at a time with make pnr-<top>, on the RTL of
+this release, and their reports were read again with the check_setup section of syn/pnr_report.tcl, which
+every run passes. The exception is rsd_sched, whose row is the run of commit f2086fe. Its RTL, its settings
+in syn/config.mk and its lines in the SDC have not changed since, and the check_setup section was run on its
+floorplan of this release only (SCHED_CHECK). The whole make pnr, one top after another in one command, was
+not run on this release.
 
-rsd_axi_rob and rsd_axi_wsplit are the only rows of commit 7c029fe. We ran them two at a time with three
-threads each (`make JOBS=3 pnr-<unit>`) on a machine shared with other builds, where each flow got about
-half a core. Both were stopped after the first of the detailed router's passes (46 minutes each), 2 hours 10
-minutes after their start, so neither has DRC or final slack figures. Every step up to global routing peaked
-below 0.8 GB, and the detailed router at 4.6 GB (rsd_axi_rob) and 4.8 GB (rsd_axi_wsplit). Global routing
-took 35 minutes (rsd_axi_rob) and 42 minutes (rsd_axi_wsplit), and pin access at the start of detailed
-routing about 30 minutes more. Hold repair at clock-tree synthesis added 2,557 buffers on 2,156 endpoints in
-rsd_axi_rob and 5,243 buffers on 2,459 endpoints in rsd_axi_wsplit. rsd_axi_aw_fifo, rsd_sched, rsd_csr and
-rsd_rq were not run on this commit.
+Settings that differ by top, each with its reason in syn/config.mk:
+
+- rsd_sched, rsd_rq and rsd_rq_buf plan their cores at 30% utilization (rsd_rst_sync at 10%, because one
+  flop and two tap cells do not fit a row at 40%), every other top at 40%.
+- rsd_rq and rsd_rq_buf place the clock pin at the middle of an edge, build the clock tree of BUFx16f and route
+  up to M9, because the data-buffer macros block M1 to M4.
+- The hold repair of rsd_axi_rdrain, rsd_rq and rsd_rq_buf may use the hold buffer HB4xp67, which the
+  platform keeps out of the flow with every other xp cell, and the repair of rsd_rq and rsd_rq_buf may make
+  50,000 passes instead of 10,000.
+- rsd_axi_rdrain builds its clock tree from sink clusters of up to 30, which lowers the insertion delay that
+  its input hold paths pay for.
+- rsd_axi_rob is mapped with ABC's area script and its setup repair works to 50 ps of slack.
+
+Each unit is laid out with the budgets of its own ports, so every input of a top has a minimum delay of 5% of
+the clock from the ideal edge, while its capturing flops see the clock tree's insertion delay (about 150 to
+300 ps at WC). Hold repair pads every such path, for example with 6,607 HB4xp67 in rsd_axi_rdrain and 7,623
+BUFx2 in rsd_axi_aw_fifo. Inside rsd_hbmc the launching flop sees an insertion delay as well, so much of
+that padding stands for nothing there, and the instance counts and areas of the table include it.
 
 make gate-reset and make gate-smoke pass on the netlist of the RTL at commit 7c029fe (16 banks, depth 8,
 273,364 cells). gate-reset leaves reset from X in Icarus with every control output known. gate-smoke runs the
@@ -216,25 +236,16 @@ Tests marked known in the test lists run in every CI run, and their failure does
 - 400 MHz for the whole block is shown by synthesis only. The unit layouts of make pnr keep 40% of the clock on
   each port of the unit, so the layouts of two units can together grant a path between them more than the
   clock, and no layout of the assembled block, or of its crossing paths, has been run.
-- make pnr is not clean for every part. In a unit run every input has a minimum delay measured from the ideal
-  clock, while after clock-tree synthesis the capturing flop's clock arrives with the tree's insertion delay,
-  so an input that reaches a flop through a few gates misses hold by up to 160 ps (rsd_sched, WC: input
-  rq_wr_row at 154.6 ps against a clock arrival of 241.0 ps). Hold repair pads these paths with buffers that
-  stand for nothing inside rsd_hbmc: 4,181 in rsd_sched (1,203 endpoints), while rsd_axi_rdrain (4,295
-  endpoints, -151.6 ps) stops at the repair's buffer limit, even at half the instance count, and in rsd_rq
-  (10,619 endpoints, -569 ps) detailed placement cannot place the buffers that the repair inserts. Counting the launching flop's clock arrival in
-  the unit SDC (a reference pin or a larger minimum delay) would ease a constraint, so it has not been done.
-  rsd_axi_rob and rsd_axi_wsplit passed global routing on commit 7c029fe and their detailed routing was
-  stopped unfinished, and rsd_axi_aw_fifo has not been laid out. The hold slack at BC is 3 to 9 ps on every
-  part laid out, thin against the 10 ps repair margin.
-- rsd_axi_rob misses setup in its unit run by 316.7 ps at WC after global routing (297.8 ps after clock-tree
-  synthesis, which could not repair it). The path runs from input rq_rd_done[7] through the round-robin pick
-  and the entry ID read to output pick_id[5]. In rsd_axi it starts at the done compare of rsd_rq and ends at
-  the request flops of rsd_axi_rdrain. The unit SDC puts 40% of the clock on the input and 40% on the
-  output, so a path that crosses the unit without a flop keeps 450 ps. The worst path of rsd_axi_wsplit is
-  of the same kind (rq_wr_ready[1] to cmd_ready, +12.1 ps). Budgeting the pick outputs as captured by a flop
-  would ease a constraint, so it has not been done.
-- Verilator evaluates the platform's UDP flop models with blocking writes, so a flop could take the value its
+- The unit layouts pad every short input path for hold (see the layout section), so their instance counts
+  and areas overstate what the assembled block needs, and the hold slack at BC is 3 to 9 ps on most tops,
+  thin against the 10 ps repair margin. A layout run with the launching clock's insertion delay counted in
+  the input minimum delay would ease a port delay, so it has not been done.
+- The whole of make pnr was not run in one command on this release. Each top was laid out on its own with
+  make pnr-<top>, and rsd_sched was not laid out again (see the layout section).
+- rsd_rq cannot be laid out whole on a 24 GB machine: its detailed routing was killed at 19.9 GB, less than
+  half way through the first pass. It is laid out as rsd_rq and rsd_rq_buf, which moves the paths between
+  the two onto unit ports with the budgets of the SDC.
+RQ_KNOWN- Verilator evaluates the platform's UDP flop models with blocking writes, so a flop could take the value its
   neighbour loads on the same edge. The gate-smoke build therefore reads the nine ASAP7 flop cells from
   dv/gate/asap7_seq_cells.v, written with nonblocking writes, and only the combinational cells from the
   platform. make gate-reset in Icarus uses the platform's models throughout, and an Icarus run of the
@@ -310,8 +321,8 @@ Tests marked known in the test lists run in every CI run, and their failure does
   direction ahead of the urgent entries of other bank groups, with the channel stop and held column positions
   kept off and refresh present in three of them. bank_ready and bank_ready_skew prove every flag of rsd_bank
   set as soon as the timing allows. Summing the steps to S rests on the specification's argument
-  (dv/formal/README.rst). pc_joint runs rsd_rq, rsd_sched and rsd_bank together at 4 banks and depth 4 and
-  proves legality, the mode and urgent order rules and the hit bits and age order of the queues, with
+  (dv/formal/README.rst). pc_joint runs rsd_rq with its data buffers, rsd_sched and rsd_bank together at 4
+  banks and depth 4 and proves legality, the mode and urgent order rules and the hit bits and age order of the queues, with
   refresh, initialization, updates and RMW held off, but not the age bound: S is at least 448 clocks, beyond
   a bounded run, and induction needs a ranking invariant for the oldest entry of each direction that has not
   been written. No proof covers the order among the younger urgent entries, nor their columns going ahead of
