@@ -106,11 +106,11 @@ top even when one fails, and fails if any did.
 | gather, random 32 B reads | 30% of peak | 24.6% at 0.49 ACT per clock per PC, 0.98 AR per clock | test (gather 48 32) |
 | gather, worst read wait | below the age cap (10,240 clocks, reset value) | 242 clocks | test (gather 48 32) |
 | PHY update ack | within the per-PC bound r + 96 + X and the fixed bound of the specification (516, 608 and 800 clocks at 16, 32 and 48 banks) | no miss in any test, both sizes | test (the PHY model checks every update) |
-| line and branch coverage | 90% each | 99.7% of lines (2,319 of 2,327), 99.6% of branches (895 of 899), three exclusions with their reasons | coverage |
+| line and branch coverage | 90% each | 99.5% of lines (2,331 of 2,342), 99.6% of branches (901 of 905), three exclusions with their reasons | coverage |
 | cover points of the test plan | every one hit | 54 of 54 | coverage |
 | proofs | every job PASS | 23 of 23 jobs PASS | formal |
 | mutants | every row killed, at most two waived | 33 of 33 killed, none waived | mutants-ci, mutants |
-| CI run (.ci/run) on a clean clone | under 90 minutes on 2 cores | 57.3 minutes on 2 cores (taskset, CI=true, empty HOME, commit f2086fe): lint 45 checks, elab 12 runs, test 171 passed with 3 known failures, coverage passed, mutants-ci 33 of 33, formal 23 of 23 | .ci/run |
+| CI run (.ci/run) on a clean clone | under 90 minutes on 2 cores | 50.8 minutes on 2 cores (taskset, CI=true, empty HOME, commit 0dd2da9, with layouts running on the other cores): lint 46 checks, elab 13 runs, test 171 passed with 3 known failures, coverage passed, mutants-ci 33 of 33, formal 23 of 23 | .ci/run |
 
 The use-case figures are measured at 48 banks and depth 32, the size the targets apply to. At 16 banks and
 depth 8 the eight read entries of a pseudo-channel cannot cover the read latency. Each figure is one run of
@@ -128,21 +128,21 @@ clocks after the RD, and the AXI master drives this stimulus:
   or fewer wait at the master.
 
 Synthesis at 48 banks and depth 32, slow corner, 400 MHz (2,500 ps). The whole block was synthesized and
-timed in one run (make synth, 60 minutes and 7.5 GB at its peak on a shared machine), so paths that cross
-units are timed as they are in the block. The run is of the RTL of this release:
+timed in one run (make synth, 48 minutes and 7.6 GB at its peak on a machine shared with layout runs), so
+paths that cross units are timed as they are in the block. The run is of the RTL of this release:
 
 | instance | cells | area (um2) | make target |
 | --- | --- | --- | --- |
-| rsd_hbmc, whole block | 910,997 (97 macros) | 124,310.6 | synth |
-| rsd_pc, PC0 | 404,697 (48 macros) | 54,891.0 | synth |
-| rsd_pc, PC1 | 401,041 (48 macros) | 54,639.3 | synth |
-| rsd_axi | 86,581 (1 macro) | 12,248.6 | synth |
+| rsd_hbmc, whole block | 920,046 (97 macros) | 125,126.3 | synth |
+| rsd_pc, PC0 (rsd_rq, rsd_rq_buf, rsd_sched, rsd_bank, rsd_ref, rsd_rmw, rsd_pc_hold) | 406,142 (48 macros) | 55,064.1 | synth |
+| rsd_pc, PC1 | 406,319 (48 macros) | 55,070.0 | synth |
+| rsd_axi | 88,905 (1 macro) | 12,460.5 | synth |
 | rsd_csr | 12,024 | 1,670.5 | synth |
 | rsd_init | 6,648 | 860.1 | synth |
 
-The worst setup slack of the block is +196.5 ps, from the PHY read-data valid input to the owed-copy counts of
-a write entry in rsd_rq (28 levels), with no negative slack anywhere, and +248.1 ps between registers (the
-row slot of rsd_sched to its urgent-ACT flag, 47 levels).
+The worst setup slack of the block is +175.4 ps, from the PHY read-data valid input to the owed-copy counts of
+a write entry in rsd_rq (30 levels), with no negative slack anywhere, and +265.6 ps between registers (the
+row slot of rsd_sched to its urgent-ACT flag, 48 levels).
 
 Synthesis runs time data pins only, because resets are buffered at placement. The block run puts 40% of the
 clock on its own ports. The runs of single modules (make synth-<module>, and the former rows per unit) put 40%
@@ -297,6 +297,8 @@ RQ_KNOWN- Verilator evaluates the platform's UDP flop models with blocking write
 - rsd_rq_age keeps an order for two allocations in one clock, and rsd_rq_alloc a next pick for a read and a
   read-merge-write read taken in one clock. Neither is used now that the two never share a clock (asserted by
   the rsd_rq checker), so those lines (rsd_rq_age.v 92 to 94, rsd_rq_alloc.v 152 to 154) stay uncovered.
+- The node-count function of rsd_axi_rob_select (lines 27 to 30) runs only at elaboration, when it sizes the
+  select tree, so make coverage counts its three lines as not run. They have no exclusion.
 - A write chunk with a partial column never merges, so sub-column writes to one chunk each take a write entry
   and a read-merge-write read. No measured figure uses partial writes, and the cost has not been measured.
 - During a self-refresh entry step 1 pays by REFab while more than 40 banks owe refresh. The 40 is fixed at
