@@ -161,7 +161,8 @@ Budgets
        and the reduced-size layout would carry none of the macros of the full design.
      - medium
      - The RAM wrapper maps the data buffers onto fakeregfile macros at every depth.
-     - elab-macros-16_8 of make elab maps the buffers onto macros at depth 8; make pnr not run
+     - elab-macros-16_8 of make elab maps the buffers onto macros at depth 8. make pnr-rsd_rq_buf lays out
+       the 48 macros of depth 8 through global routing, and its detailed routing has not finished (README)
 
 Second reading
 --------------

@@ -106,7 +106,10 @@ RSD_MACRO_TOPS := rsd_hbmc rsd_pc rsd_axi rsd_rq_buf rsd_axi_fifo
 export HOLD_SLACK_MARGIN = $(if $(filter $(RSD_TOP),$(RSD_MACRO_TOPS)),20,10)
 # The setup repair of rsd_axi_rob works to 50 ps of slack. Stopped at zero, it left the pick
 # outputs 1.6 ps clear after global routing, with the wires of detailed routing still to come.
-export SETUP_SLACK_MARGIN = $(if $(filter $(RSD_TOP),rsd_axi_rob),50,0)
+# The hold buffers of rsd_rq_buf on the read-data inputs also sit on the slower return-tag paths into the
+# same macro pins. With the setup repair at zero, global routing left those paths 52.9 ps short. At 100 ps
+# the hold repair keeps that headroom, and global routing ended at +98.0 ps.
+export SETUP_SLACK_MARGIN = $(if $(filter $(RSD_TOP),rsd_axi_rob),50,$(if $(filter $(RSD_TOP),rsd_rq_buf),100,0))
 # The repair may add buffers up to this share of the instance count, where the
 # flow leaves it at the tool's 20 percent (syn/repair_buffers.tcl).
 export RSD_MAX_BUFFER_PERCENT ?= 50

@@ -151,7 +151,7 @@ together grant a path that crosses both units up to 120% of the clock. They boun
 only, and the block run is the one that shows 400 MHz for the block.
 
 Layout at 16 banks and depth 8 (make pnr-<top>, WC and BC corners, instances after layout without fill). Every
-row passes, with every net routed and no router DRC or antenna violation:
+row but rsd_rq_buf passes, with every net routed and no router DRC or antenna violation:
 
 | top | instances | setup slack WC / BC | hold slack WC / BC | flow time, peak memory |
 | --- | --- | --- | --- | --- |
@@ -159,7 +159,9 @@ row passes, with every net routed and no router DRC or antenna violation:
 | rsd_ref | 4,965 | +353.2 / +406.0 ps | +19.1 / +3.3 ps | 11.6 min, 1.7 GB |
 | rsd_bank | 15,941 | +387.8 / +828.1 ps | +32.2 / +6.3 ps | 40.4 min, 4.4 GB |
 | rsd_sched | 40,545 | +172.2 / +844.8 ps | +37.8 / +4.6 ps | 107 min, 13.4 GB |
-RQ_ROWS| rsd_pc_hold | 1,178 | +74.0 / +282.9 ps | +149.4 / +110.7 ps | 1.9 min, 0.9 GB |
+| rsd_rq | 35,873 | +17.0 / +251.4 ps | +27.6 / +3.0 ps | 47.0 min, 11.0 GB |
+| rsd_rq_buf | 37,799 after global routing | +98.0 ps at WC after global routing | +19.4 ps after global routing | detailed routing not finished |
+| rsd_pc_hold | 1,178 | +74.0 / +282.9 ps | +149.4 / +110.7 ps | 1.9 min, 0.9 GB |
 | rsd_init | 8,688 | +753.1 / +1,114.1 ps | +24.4 / +6.3 ps | 20.1 min, 2.6 GB |
 | rsd_csr | 16,844 | +94.1 / +292.7 ps | +39.2 / +3.1 ps | 20.6 min, 4.6 GB |
 | rsd_axi_rsplit | 1,772 | +112.6 / +292.5 ps | +16.7 / +8.2 ps | 4.0 min, 1.1 GB |
@@ -174,12 +176,13 @@ RQ_ROWS| rsd_pc_hold | 1,178 | +74.0 / +282.9 ps | +149.4 / +110.7 ps | 1.9 min,
 | rsd_rst_sync | 37 | +1,262.5 / +1,363.1 ps | +21.9 / +15.1 ps | 1.2 min, 0.9 GB |
 
 The flow time is the sum of the flow's step logs, and the peak memory the largest of any step, both on a
-machine shared with other builds. The runs were made one top at a time with make pnr-<top>, on the RTL of
-this release, and their reports were read again with the check_setup section of syn/pnr_report.tcl, which
-every run passes. The exception is rsd_sched, whose row is the run of commit f2086fe. Its RTL, its settings
-in syn/config.mk and its lines in the SDC have not changed since, and the check_setup section was run on its
-floorplan of this release only (SCHED_CHECK). The whole make pnr, one top after another in one command, was
-not run on this release.
+machine shared with other builds. The runs were made one top at a time with make pnr-<top>, on the RTL of this
+release, and their reports were read again with the check_setup section of syn/pnr_report.tcl, which every
+finished run passes. rsd_axi_rdrain, rsd_rq and rsd_rq_buf were run to global routing first and then continued
+by make pnr-<top> from those results, with the same commit and settings. The exception is rsd_sched, whose row
+is the run of commit f2086fe, before the check_setup section existed. Its RTL, its settings in syn/config.mk
+and its lines in the SDC have not changed since. Of this release only its floorplan was made, and check_setup
+finds nothing there. The whole make pnr, one top after another in one command, was not run on this release.
 
 Settings that differ by top, each with its reason in syn/config.mk:
 
@@ -192,20 +195,21 @@ Settings that differ by top, each with its reason in syn/config.mk:
   50,000 passes instead of 10,000.
 - rsd_axi_rdrain builds its clock tree from sink clusters of up to 30, which lowers the insertion delay that
   its input hold paths pay for.
-- rsd_axi_rob is mapped with ABC's area script and its setup repair works to 50 ps of slack.
+- rsd_axi_rob is mapped with ABC's area script and its setup repair works to 50 ps of slack, and the setup
+  repair of rsd_rq_buf works to 100 ps, so that its hold repair leaves headroom for the routed wires.
 
 Each unit is laid out with the budgets of its own ports, so every input of a top has a minimum delay of 5% of
-the clock from the ideal edge, while its capturing flops see the clock tree's insertion delay (about 150 to
-300 ps at WC). Hold repair pads every such path, for example with 6,607 HB4xp67 in rsd_axi_rdrain and 7,623
-BUFx2 in rsd_axi_aw_fifo. Inside rsd_hbmc the launching flop sees an insertion delay as well, so much of
+the clock from the ideal edge, while its capturing flops see the clock tree's insertion delay (a few hundred
+picoseconds at WC). Hold repair pads every such path, for example with 6,607 HB4xp67 in rsd_axi_rdrain and
+7,623 BUFx2 in rsd_axi_aw_fifo. Inside rsd_hbmc the launching flop sees an insertion delay as well, so much of
 that padding stands for nothing there, and the instance counts and areas of the table include it.
 
 make gate-reset and make gate-smoke pass on the netlist of the RTL at commit 7c029fe (16 banks, depth 8,
-273,364 cells). gate-reset leaves reset from X in Icarus with every control output known. gate-smoke runs the
-smoke test with hierarchical Verilation and the platform's combinational cell models, and ends it at clock 673,
-the clock at which the RTL model ends it. On a machine shared with other builds, synthesis of the netlist took
-51 minutes (1.1 GB), the Icarus build and run 8 minutes (3.3 GB), and the Verilator model build 37 minutes
-(2.5 GB in its largest process).
+273,364 cells), and were not run on the RTL of this release. gate-reset leaves reset from X in Icarus with
+every control output known. gate-smoke runs the smoke test with hierarchical Verilation and the platform's
+combinational cell models, and ends it at clock 673, the clock at which the RTL model ends it. On a machine
+shared with other builds, synthesis of the netlist took 51 minutes (1.1 GB), the Icarus build and run 8
+minutes (3.3 GB), and the Verilator model build 37 minutes (2.5 GB in its largest process).
 
 A test run with +TRACE=<file> writes the DUT's port activity clock by clock, so the runs of two models of one
 test line can be compared. Of the 16-bank, depth-8 lines, 17 were run on the gate model before the runs were
@@ -241,11 +245,20 @@ Tests marked known in the test lists run in every CI run, and their failure does
   thin against the 10 ps repair margin. A layout run with the launching clock's insertion delay counted in
   the input minimum delay would ease a port delay, so it has not been done.
 - The whole of make pnr was not run in one command on this release. Each top was laid out on its own with
-  make pnr-<top>, and rsd_sched was not laid out again (see the layout section).
+  make pnr-<top>, and rsd_sched was not laid out again (see the layout section). make gate was not run on
+  this release either.
 - rsd_rq cannot be laid out whole on a 24 GB machine: its detailed routing was killed at 19.9 GB, less than
   half way through the first pass. It is laid out as rsd_rq and rsd_rq_buf, which moves the paths between
   the two onto unit ports with the budgets of the SDC.
-RQ_KNOWN- Verilator evaluates the platform's UDP flop models with blocking writes, so a flop could take the value its
+- make pnr-rsd_rq_buf has no finished layout. With 48 macros and 5,350 pins its core cannot shrink much
+  (at 45% utilization the pins do not fit the perimeter, and at 40% the power grid cannot repair its channels
+  between the macros), so it is planned at 30%. The first run, with the setup repair at zero, ended global
+  routing 52.9 ps short of setup on the return-tag inputs, whose paths share macro pins with the hold buffers
+  of the read data, and was stopped in detailed routing. The second, with a setup margin of 100 ps, passed
+  global routing at +98.0 ps setup and +19.4 ps hold. Its detailed routing (13.9 GB with two threads) went
+  from 16,108 violations after the first pass to 11,023 at 60% of the next iteration, and was stopped there
+  for time, so make pnr-rsd_rq_buf, and with it make pnr, does not yet pass.
+- Verilator evaluates the platform's UDP flop models with blocking writes, so a flop could take the value its
   neighbour loads on the same edge. The gate-smoke build therefore reads the nine ASAP7 flop cells from
   dv/gate/asap7_seq_cells.v, written with nonblocking writes, and only the combinational cells from the
   platform. make gate-reset in Icarus uses the platform's models throughout, and an Icarus run of the
@@ -324,13 +337,13 @@ RQ_KNOWN- Verilator evaluates the platform's UDP flop models with blocking write
   kept off and refresh present in three of them. bank_ready and bank_ready_skew prove every flag of rsd_bank
   set as soon as the timing allows. Summing the steps to S rests on the specification's argument
   (dv/formal/README.rst). pc_joint runs rsd_rq with its data buffers, rsd_sched and rsd_bank together at 4
-  banks and depth 4 and proves legality, the mode and urgent order rules and the hit bits and age order of the queues, with
-  refresh, initialization, updates and RMW held off, but not the age bound: S is at least 448 clocks, beyond
-  a bounded run, and induction needs a ranking invariant for the oldest entry of each direction that has not
-  been written. No proof covers the order among the younger urgent entries, nor their columns going ahead of
-  non-urgent ones of other bank groups (the urgent pool of rsd_sched_group). With RMW held off in pc_joint,
-  the port rules that allocate a read-merge-write read before every later read are asserted by the rsd_rq
-  checker in simulation and not proven.
+  banks and depth 4 and proves legality, the mode and urgent order rules and the hit bits and age order of the
+  queues, with refresh, initialization, updates and RMW held off, but not the age bound: S is at least 448
+  clocks, beyond a bounded run, and induction needs a ranking invariant for the oldest entry of each direction
+  that has not been written. No proof covers the order among the younger urgent entries, nor their columns
+  going ahead of non-urgent ones of other bank groups (the urgent pool of rsd_sched_group). With RMW held off
+  in pc_joint, the port rules that allocate a read-merge-write read before every later read are asserted by
+  the rsd_rq checker in simulation and not proven.
 - Reads of one column are not ordered against each other, so where several RDs with the same data can have
   served a read chunk, the age checker measures it to the latest of them, and where a forwarding copy is
   possible, to its R offer. Such a wait is measured long, never short, and it includes the R drain and any R
