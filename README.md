@@ -256,8 +256,8 @@ Tests marked known in the test lists run in every CI run, and their failure does
   routing 52.9 ps short of setup on the return-tag inputs, whose paths share macro pins with the hold buffers
   of the read data, and was stopped in detailed routing. The second, with a setup margin of 100 ps, passed
   global routing at +98.0 ps setup and +19.4 ps hold. Its detailed routing (13.9 GB with two threads) went
-  from 16,108 violations after the first pass to 5,848 after the second, and was stopped for time in the
-  third, so make pnr-rsd_rq_buf, and with it make pnr, does not yet pass.
+  from 16,108 violations after the first pass to 5,848 after the second and 5,138 after the third, and was
+  stopped for time in the fourth, so make pnr-rsd_rq_buf, and with it make pnr, does not yet pass.
 - Verilator evaluates the platform's UDP flop models with blocking writes, so a flop could take the value its
   neighbour loads on the same edge. The gate-smoke build therefore reads the nine ASAP7 flop cells from
   dv/gate/asap7_seq_cells.v, written with nonblocking writes, and only the combinational cells from the
