@@ -56,8 +56,9 @@ export PRE_FLOORPLAN_TCL = $(RSD_ROOT)/syn/pre_floorplan.tcl
 # detailed routing still had 12,412 violations after three iterations, so its core is planned at 30 percent.
 # The two flops of rsd_rst_sync at 40 percent get rows of 28 sites, and one flop with asynchronous reset
 # (26 sites) and the two tap cells do not fit in a row (DPL-0036). At 10 percent a row holds 56 sites.
-# rsd_rq at 40 percent could not legalize the hold buffers of clock-tree synthesis (DPL-0036), so it and
-# its data buffers take 30.
+# rsd_rq with its data buffers at 40 percent could not legalize the hold buffers of clock-tree synthesis
+# (DPL-0036), and rsd_rq_buf alone at 40 percent fails the power grid between its macros (PDN-0179), so
+# both parts take 30.
 RSD_RQ_TOPS := rsd_rq rsd_rq_buf
 export CORE_UTILIZATION = $(if $(filter $(RSD_TOP),rsd_sched $(RSD_RQ_TOPS)),30,$(if $(filter $(RSD_TOP),rsd_rst_sync),10,40))
 # The AR queue holds one 128x64 register file (8.4 by 33.6 um) beside about
@@ -113,8 +114,9 @@ export SETUP_SLACK_MARGIN = $(if $(filter $(RSD_TOP),rsd_axi_rob),50,$(if $(filt
 # The repair may add buffers up to this share of the instance count, where the
 # flow leaves it at the tool's 20 percent (syn/repair_buffers.tcl).
 export RSD_MAX_BUFFER_PERCENT ?= 50
-# rsd_rq has about 10,600 failing hold endpoints after clock-tree synthesis,
-# more than the 10,000 passes that the repair makes by default.
+# rsd_rq with its data buffers had about 10,600 failing hold endpoints after
+# clock-tree synthesis, more than the 10,000 passes that the repair makes by
+# default. Its two parts have fewer and keep the higher bound.
 export RSD_REPAIR_MAX_PASSES = $(if $(filter $(RSD_TOP),$(RSD_RQ_TOPS)),50000,)
 # The 2,048 read-data inputs of rsd_axi_rdrain reach their output-buffer flops
 # through a mux or two and miss hold by up to 150 ps once the clock tree is
